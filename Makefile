@@ -1,0 +1,158 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+MAKEFLAGS += --keep-going --no-print-directory
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+VERILATOR_JOBS ?= 2
+SEED ?= 1
+RUN_TIMEOUT ?= 300
+
+export TMPDIR := /tmp
+export PYTHONDONTWRITEBYTECODE := 1
+
+.PHONY: all lint test elab clean top-build model-none top-none lint-none
+all: lint test elab
+
+# Run a bench, then print its verdict: $(call run_bench,name,log,command).
+# It passes when it exits 0, prints a line starting with PASS, and prints no
+# line starting with FAIL and no %Error or %Fatal message.
+define run_bench
+rc=0; timeout $(RUN_TIMEOUT) $(3) > $(2) 2>&1 || rc=$$?; \
+if [ $$rc -eq 124 ]; then why="timeout after $(RUN_TIMEOUT) s"; \
+elif [ $$rc -ne 0 ]; then why="exit $$rc"; \
+elif grep -q -E '^FAIL|%(Error|Fatal)' $(2); then why="error reported"; \
+elif ! grep -q '^PASS' $(2); then why="no verdict"; \
+else echo "PASS $(1)"; exit 0; fi; \
+echo "FAIL $(1) ($$why, see $(2))"; \
+grep -m 5 -E '^FAIL|%(Error|Fatal)' $(2) | sed 's/^/  /'; exit 1
+endef
+
+# LINT
+# Every rtl/*.f is read with -f from the repository root, so the paths in it
+# are relative to the root. Its first line is "// top: <module> ..." and each
+# module named there is linted as a top by Verilator and by slang. Verilog
+# files (.v, .vh) are held to the Verilog-2005 keywords. Verilator waivers go
+# in syn/lint.vlt, each with its reason.
+RTL_LISTS := $(sort $(wildcard rtl/*.f))
+list_tops = $(shell sed -n '1s|^// *top:||p' $(1))
+LINT_CHECKS := $(foreach list,$(RTL_LISTS),$(or \
+  $(foreach top,$(call list_tops,$(list)),lint-verilator/$(list)/$(top) lint-slang/$(list)/$(top)), \
+  lint-notop/$(list)))
+
+lint: $(or $(LINT_CHECKS),lint-none)
+
+lint-verilator/%:
+	@mkdir -p build/lint; log=build/lint/$(notdir $(*D)).$(*F).verilator.log; \
+	if $(VERILATOR) --lint-only -Wall +1364-2005ext+v -Irtl syn/lint.vlt \
+	  --top-module $(*F) -f $(*D) > $$log 2>&1; then echo "PASS lint-verilator $(*D) $(*F)"; \
+	else echo "FAIL lint-verilator $(*D) $(*F) (see $$log)"; \
+	  grep -m 5 -E '^%' $$log | sed 's/^/  /'; exit 1; fi
+
+lint-slang/%:
+	@mkdir -p build/lint; log=build/lint/$(notdir $(*D)).$(*F).slang.log; \
+	if $(SLANG) -q -Wextra -Werror --map-keyword-version '1364-2005+.../*.v,.../*.vh' -Irtl \
+	  --top $(*F) -f $(*D) > $$log 2>&1; then echo "PASS lint-slang $(*D) $(*F)"; \
+	else echo "FAIL lint-slang $(*D) $(*F) (see $$log)"; \
+	  grep -m 5 -E 'error|warning' $$log | sed 's/^/  /'; exit 1; fi
+
+lint-notop/%:
+	@echo "FAIL lint $* (first line is not '// top: <module>')"; exit 1
+
+lint-none:
+	@echo "FAIL lint (no rtl/*.f file list)"; exit 1
+
+# TEST
+# Model: each model/tests/test_<x>.py is one check, run by unittest discovery
+# from the repository root (model/ and model/tests/ are packages).
+# Unit benches: add "UNIT_TESTS += <name>" below. The bench lives in
+# dv/unit/<name>/, its file list is dv/unit/<name>/<name>.f (paths relative to
+# the repository root) and its top module is tb_<name>. It builds into
+# build/unit/<name>/.
+# Top-level cases: add "TOP_CASES += <case>" below. The bench file list is
+# dv/tb/tb_top.f with top module tb_top. It builds once into build/top/ and
+# runs once per case with +case=<case>, plus +stim=<file> when
+# "STIM.<case> := <file>" is set. A generated stimulus file is built first when
+# its rule exists and the case names it ("top/<case>: <file>").
+# "make test CASE=<case> [STIM=<file>]" runs that one case alone.
+# Benches run from the repository root, start with random flop values and end
+# by printing a line that starts with PASS or FAIL.
+UNIT_TESTS :=
+
+TOP_CASES :=
+
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+  --build-jobs $(VERILATOR_JOBS) -Irtl syn/lint.vlt
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+MODEL_TESTS := $(sort $(basename $(notdir $(wildcard model/tests/test_*.py))))
+MODEL_CHECKS := $(or $(addprefix model/,$(MODEL_TESTS)),model-none)
+TOP_CHECKS := $(or $(addprefix top/,$(TOP_CASES)),top-none)
+case_stim = $(if $(and $(STIM),$(filter $(1),$(CASE))),$(STIM),$(STIM.$(1)))
+
+ifdef CASE
+test: top/$(CASE)
+else
+test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS)) $(TOP_CHECKS)
+endif
+
+model/%:
+	@mkdir -p build/model; log=build/model/$*.log; rc=0; \
+	timeout $(RUN_TIMEOUT) $(PYTHON) -m unittest discover -s model/tests -t . -p '$*.py' \
+	  > $$log 2>&1 || rc=$$?; \
+	ran=$$(sed -n 's/^Ran \([0-9]*\) tests\{0,1\} in .*/\1/p' $$log); \
+	skipped=$$(grep -o -m 1 'skipped=[0-9]*' $$log); \
+	if [ $$rc -eq 0 ] && [ "$${ran:-0}" -gt 0 ]; then echo "PASS model/$* ($$ran tests$${skipped:+, $$skipped})"; exit 0; \
+	elif [ $$rc -eq 124 ]; then why="timeout after $(RUN_TIMEOUT) s"; \
+	elif [ $$rc -ne 0 ]; then why="exit $$rc"; else why="no tests"; fi; \
+	echo "FAIL model/$* ($$why, see $$log)"; grep -m 5 -E '^(FAIL|ERROR):' $$log | sed 's/^/  /'; exit 1
+
+model-none:
+	@echo "FAIL model (no model/tests/test_*.py)"; exit 1
+
+unit/%:
+	@dir=build/unit/$*; mkdir -p $$dir; \
+	if [ ! -f dv/unit/$*/$*.f ]; then echo "FAIL unit/$* (dv/unit/$*/$*.f missing)"; exit 1; fi; \
+	if ! $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module tb_$* -o Vtb_$* \
+	  -f dv/unit/$*/$*.f > $$dir/build.log 2>&1; then \
+	  echo "FAIL unit/$* (build, see $$dir/build.log)"; grep -m 5 -E '^%' $$dir/build.log | sed 's/^/  /'; exit 1; fi; \
+	$(call run_bench,unit/$*,$$dir/run.log,$$dir/obj/Vtb_$* $(SIM_ARGS))
+
+top-build:
+	@mkdir -p build/top; rm -f build/top/build.ok; \
+	if [ -f dv/tb/tb_top.f ]; then \
+	  if $(VERILATOR) $(SIM_FLAGS) -Idv/tb -Mdir build/top/obj --top-module tb_top -o Vtb_top \
+	    -f dv/tb/tb_top.f > build/top/build.log 2>&1; then touch build/top/build.ok; \
+	  else echo "tb_top build failed (see build/top/build.log)"; \
+	    grep -m 5 -E '^%' build/top/build.log | sed 's/^/  /'; fi; fi
+
+top/%: top-build
+	@if [ ! -f dv/tb/tb_top.f ]; then echo "FAIL top/$* (dv/tb/tb_top.f missing)"; exit 1; fi; \
+	if [ ! -f build/top/build.ok ]; then echo "FAIL top/$* (tb_top build failed)"; exit 1; fi; \
+	stim='$(call case_stim,$*)'; \
+	if [ -n "$$stim" ] && [ ! -f "$$stim" ]; then echo "FAIL top/$* (stimulus $$stim missing)"; exit 1; fi; \
+	$(call run_bench,top/$*,build/top/$*.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=$* $${stim:++stim=$$stim})
+
+top-none:
+	@if [ -f dv/tb/tb_top.f ]; then echo "FAIL top (TOP_CASES is empty)"; \
+	else echo "FAIL top (dv/tb/tb_top.f missing)"; fi; exit 1
+
+# ELAB
+# Yosys reads the whole design through read_slang and syn/elab.ys rejects
+# latches, combinational loops and undriven or multiply driven nets.
+ELAB_LIST ?= rtl/mtf_top.f
+ELAB_TOP ?= mtf_top
+ELAB_READ = read_slang -Irtl -f $(ELAB_LIST) --top $(ELAB_TOP); hierarchy -check -top $(ELAB_TOP)
+
+elab:
+	@mkdir -p build/elab; log=build/elab/$(ELAB_TOP).log; \
+	if [ ! -f $(ELAB_LIST) ]; then echo "FAIL elab $(ELAB_TOP) ($(ELAB_LIST) missing)"; exit 1; fi; \
+	if $(YOSYS) -q -l $$log -p '$(ELAB_READ); script syn/elab.ys' > /dev/null 2>&1; then \
+	  echo "PASS elab $(ELAB_TOP)"; \
+	else echo "FAIL elab $(ELAB_TOP) (see $$log)"; \
+	  grep -E '^(ERROR|Warning)|(^|: )error:' $$log | awk '!seen[$$0]++' | head -n 8 | sed 's/^/  /'; exit 1; fi
+
+clean:
+	rm -rf build/lint build/model build/unit build/top build/elab build/ci
