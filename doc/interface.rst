@@ -1,0 +1,774 @@
+Martigny-TF interface specification
+===================================
+
+Martigny-TF finds and fits tracks for one phi sector of a six-layer barrel
+tracker. It takes twelve 64-bit stub lanes, two per layer, and sends up to 24
+fitted tracks per event on one 128-bit stream, at a fixed latency from the
+event's slot. Configuration, tables, counters and status are on an APB4 slave.
+This document gives what is seen at the ports and registers. Internal
+structure, arithmetic and tie-break keys are in the architecture notes
+(``architecture.rst``), and both documents bind the RTL and the model.
+
+All numbers are decimal unless written with ``0x``. Bit ranges are
+``[msb:lsb]``. Every field width and position below is also defined, once, in
+``rtl/mtf_defs.vh``.
+
+Ports
+-----
+
+There is one clock. All inputs are sampled and all outputs change on the
+rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock for the whole block, APB included
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset, active low, synchronous after the reset synchronizer
+   * - ``presetn``
+     - in
+     - 1
+     - Register reset, active low; also holds the datapath in reset
+   * - ``s_axis_tdata``
+     - in
+     - 768
+     - Lane ``i`` uses bits ``[64i+63:64i]``
+   * - ``s_axis_tvalid``
+     - in
+     - 12
+     - One bit per lane
+   * - ``s_axis_tlast``
+     - in
+     - 12
+     - Set on the trailer beat of a frame, and only there
+   * - ``s_axis_tready``
+     - out
+     - 12
+     - Low in reset, high otherwise
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - Output beat
+   * - ``m_axis_tuser``
+     - out
+     - 2
+     - Beat type: 1 header, 2 track, 3 trailer
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Set on the trailer beat
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     -
+   * - ``m_axis_tready``
+     - in
+     - 1
+     -
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4
+   * - ``paddr``
+     - in
+     - 15
+     - Byte address
+   * - ``pwdata``
+     - in
+     - 32
+     -
+   * - ``pstrb``
+     - in
+     - 4
+     - A write must have all four strobes set
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     -
+   * - ``pready``
+     - out
+     - 1
+     - Low during a table access that waits for its RAM, and in reset
+   * - ``pslverr``
+     - out
+     - 1
+     - Valid with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, registered: any bit set in both ``STATUS`` and ``IRQ_EN``
+
+Both AXI4-Stream interfaces follow the AXI4-Stream rules: a transfer happens
+in a cycle with ``tvalid`` and ``tready`` both high, and ``tvalid``, once
+raised, stays high with stable data until the transfer.
+
+Input lanes
+-----------
+
+Frames
+~~~~~~
+
+Each lane carries one frame per event: a header beat, zero to 32 stub beats
+and a trailer beat. Beats may have gaps between them. The two top bits of a
+beat give its type.
+
+.. list-table:: Header beat, type ``01``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[63:62]``
+     - ``01``
+   * - ``[61:58]``
+     - Lane ID, must equal the lane's index
+   * - ``[57:36]``
+     - Zero
+   * - ``[35:24]``
+     - Bunch ID
+   * - ``[23:0]``
+     - Event ID
+
+.. list-table:: Stub beat, type ``10``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[63:62]``
+     - ``10``
+   * - ``[61:32]``
+     - Zero
+   * - ``[31:22]``
+     - Module ID, 0 to 1023
+   * - ``[21:10]``
+     - Strip position in half-strips, unsigned
+   * - ``[9:5]``
+     - Segment (position along z), unsigned
+   * - ``[4:0]``
+     - Bend in half-strips, two's complement
+
+.. list-table:: Trailer beat, type ``11``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[63:62]``
+     - ``11``
+   * - ``[61:22]``
+     - Zero
+   * - ``[21:16]``
+     - Number of stub beats in the frame
+   * - ``[15:0]``
+     - CRC-16 of the frame
+
+The CRC is CRC-16 with the CCITT polynomial ``x^16 + x^12 + x^5 + 1``
+(``0x1021``), register preset to ``0xFFFF``, no bit reflection, and the result
+complemented (XOR ``0xFFFF``). It covers the header and every stub beat in
+order, each beat fed most significant bit first. Fed with the ASCII bytes
+``123456789`` it gives ``0xD64E``. Zero fields are covered like any other bits
+but are not checked.
+
+Lane ``2l`` and lane ``2l + 1`` carry layer ``l``. Which modules a lane carries
+is set by the geometry bank owners (see `Geometry table`_).
+
+Event slots
+~~~~~~~~~~~
+
+Events are taken on a fixed 36-cycle slot timer, so that a missing or late lane
+never moves the output timing.
+
+- After reset, while ``CTRL.EN`` is 0, and after ``CTRL.RELOCK``, the timer is
+  unlocked. The first header accepted while it is unlocked locks it: if that
+  header arrives in cycle ``T``, slot ``k`` has the header window
+  ``T + 36k - 8`` to ``T + 36k + 8`` inclusive (for ``k = 0`` the window starts
+  at ``T``).
+- A header in a slot's window joins that slot's event. Headers outside every
+  window are late: the lane discards the frame up to and including its
+  trailer, sets its ``STATUS.LANE_ERR`` bit and counts it in
+  ``LATE_FRAME_CNT``. A late header never opens an event, whatever IDs it
+  carries.
+- The event is released at the end of its window. Its slot start ``S``, the
+  first cycle of its stub window, is ``T + 36k + 9``. A window in which no
+  header arrives releases no event, and nothing is sent for that slot.
+- After 4 consecutive slots with no header in their windows, the timer
+  unlocks again, and the next header relocks it.
+
+Lanes may be skewed against each other by up to 8 cycles in any order, as long
+as the first header after locking belongs to the earliest lane or lies within
+8 cycles of it. A lane that arrives later than its window is treated as late
+for that event and as missing in its status.
+
+Lane checks
+~~~~~~~~~~~
+
+At release the reference event and bunch IDs are the pair carried by the most
+headers in the window. On a tie, the group that holds the lowest lane number
+wins. Every lane then gets one status code for the event, the first that
+applies in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Condition
+   * - 1
+     - ``MISSING``
+     - No header in the window
+   * - 2
+     - ``MISMATCH``
+     - Event ID or bunch ID differs from the reference
+   * - 5
+     - ``OVERLONG``
+     - More than 32 stub beats before the trailer
+   * - 6
+     - ``TRUNCATED``
+     - The trailer has not been accepted by the end of cycle ``S + 34``
+   * - 4
+     - ``PROTOCOL``
+     - Lane ID wrong, a beat of type ``00`` in the frame, a second header before
+       the trailer, ``tlast`` set on a non-trailer or clear on the trailer, or
+       a trailer count that differs from the stubs received
+   * - 3
+     - ``CRC``
+     - The trailer's CRC differs from the CRC of the beats received
+   * - 0
+     - ``OK``
+     - None of the above
+
+A lane with any code other than ``OK`` is an empty lane for the event: none of
+its stubs reaches a candidate list, its Hough votes are masked before the
+readout counts layers, its committed stub count is zero, its
+``STATUS.LANE_ERR`` bit is set and its ``LANE_ERR_CNT`` is incremented. The
+other lanes of the event are processed normally. A second header before the
+trailer ends the open frame with ``PROTOCOL`` and is then handled as a new
+header. Stub and trailer beats outside a frame are discarded.
+
+Lanes never stall: ``s_axis_tready`` is high in every cycle outside reset.
+While ``CTRL.EN`` is 0 every beat is accepted and discarded.
+
+Stubs
+~~~~~
+
+Each accepted stub is looked up in the geometry table by its module ID. A stub
+whose entry is invalid (``VALID`` clear), or whose bank is not owned by the
+lane that carried it, is dropped and counted in the header's ``N_STUB_DROP``
+field, in ``STUB_DROP_CNT`` and in ``STATUS.STUB_DROP``. Dropped stubs take no
+slot in the stub buffer. The conversion to global coordinates is given in the
+architecture notes.
+
+Output stream
+-------------
+
+Every released event produces one frame: a header beat, its tracks (one per
+beat) and a trailer beat with ``tlast``. ``m_axis_tuser`` gives each beat's
+type. Frames are never reordered, interleaved or repeated.
+
+The header is presented in cycle ``S + D_OUT`` with ``D_OUT = 274``, whatever
+the event holds, as long as the previous frame has ended. With ``tready`` high
+the tracks follow on consecutive cycles and the trailer after them, so the
+last track of an event leaves by ``S + D_OUT + 24``.
+
+.. list-table:: Header beat, ``tuser = 1``
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Description
+   * - ``[23:0]``
+     - ``EVENT_ID``
+     - Reference event ID
+   * - ``[35:24]``
+     - ``BUNCH_ID``
+     - Reference bunch ID
+   * - ``[71:36]``
+     - ``LANE_STATUS``
+     - Lane ``i`` status code in bits ``[38+3i:36+3i]``
+   * - ``[76:72]``
+     - ``N_TRACKS``
+     - Tracks selected for the event, 0 to 24
+   * - ``[81:77]``
+     - ``N_CAND``
+     - Hough candidates kept, 0 to 24
+   * - ``[82]``
+     - ``CAND_OVF``
+     - More than 24 cells passed the readout
+   * - ``[83]``
+     - ``LIST_FULL``
+     - A stub was refused by a full candidate list
+   * - ``[84]``
+     - ``FIT_DROP``
+     - A fit job was dropped
+   * - ``[85]``
+     - ``TRACK_OVF``
+     - More than 24 tracks passed selection
+   * - ``[86]``
+     - ``SAT``
+     - A selected track has its saturation flag set
+   * - ``[90:87]``
+     - ``TAG``
+     - Event sequence number, modulo 16, counted from reset
+   * - ``[98:91]``
+     - ``DROPPED``
+     - Events dropped whole since the previous header, saturating at 255
+   * - ``[107:99]``
+     - ``N_STUBS``
+     - Stubs stored for the event, all lanes, empty lanes counted as zero
+   * - ``[115:108]``
+     - ``N_STUB_DROP``
+     - Stubs dropped by the geometry lookup, saturating at 255
+   * - ``[123:116]``
+     - ``N_OVERLAP``
+     - Stored stubs marked as overlap stubs, saturating at 255
+   * - ``[127:124]``
+     - Zero
+     -
+
+.. list-table:: Track beat, ``tuser = 2``
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Description
+   * - ``[16:0]``
+     - ``QPT``
+     - q/pT, two's complement, LSB = 1/2048 of a Hough column
+   * - ``[34:17]``
+     - ``PHI0``
+     - phi0 relative to the sector centre, two's complement, phi LSB
+   * - ``[48:35]``
+     - ``COT``
+     - cot(theta), two's complement, LSB = 2^-12
+   * - ``[62:49]``
+     - ``Z0``
+     - z0, two's complement, LSB = 1/16 mm
+   * - ``[70:63]``
+     - ``CHI2_RPHI``
+     - r-phi chi-square, unsigned, LSB = 1/8, saturating at 255
+   * - ``[78:71]``
+     - ``CHI2_RZ``
+     - r-z chi-square, unsigned, LSB = 1/8, saturating at 255
+   * - ``[84:79]``
+     - ``LAYER_MASK``
+     - Bit ``l`` set if the fit used a stub on layer ``l``
+   * - ``[120:85]``
+     - ``STUB_REF``
+     - Layer ``l`` in bits ``[90+6l:85+6l]``: ``{lane - 2l, slot[4:0]}``, zero
+       where the layer is not used
+   * - ``[126:121]``
+     - ``FIT_ID``
+     - ``{candidate rank[4:0], combination}``
+   * - ``[127]``
+     - ``SAT``
+     - A value saturated in the fit or in this beat's fields
+
+A stub's slot is its position among the stored stubs of its lane in the event,
+counting from 0 in arrival order.
+
+.. list-table:: Trailer beat, ``tuser = 3``, ``tlast = 1``
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Description
+   * - ``[4:0]``
+     - ``N_SENT``
+     - Track beats sent in this frame
+   * - ``[9:5]``
+     - ``N_CUT``
+     - Selected tracks not sent because the frame was truncated
+   * - ``[10]``
+     - ``TRUNC``
+     - The frame was truncated
+   * - ``[11]``
+     - ``ABORT``
+     - The frame was cut by a reset (see `Resets`_)
+   * - ``[35:12]``
+     - ``EVENT_ID``
+     - As in the header, zero in an abort trailer
+   * - ``[39:36]``
+     - ``TAG``
+     - As in the header, zero in an abort trailer
+   * - ``[127:40]``
+     - Zero
+     -
+
+Back-pressure
+~~~~~~~~~~~~~
+
+The output never stalls the input. When ``tready`` is low the beat on the port
+is held. When an event's frame becomes due (cycle ``S + D_OUT``) while the
+previous frame is still open, the previous frame's unsent tracks are dropped
+and its trailer, with ``TRUNC`` set and the counts of sent and cut tracks,
+follows its last accepted beat. The due frame's header follows that trailer,
+and its tracks follow until the next frame becomes due. At most 16 events can
+wait for their header. An event that becomes due while 16 are waiting is
+dropped whole: it sends no beat, and it is counted in the next header's
+``DROPPED`` field, in ``EVT_DROP_CNT`` and in ``STATUS.EVT_DROP``.
+
+A testbench therefore checks a truncated frame against the model's expected
+frame as follows: the header matches, the ``N_SENT`` tracks sent are the first
+``N_SENT`` tracks expected, and ``N_SENT + N_CUT`` equals ``N_TRACKS``.
+
+Registers
+---------
+
+The APB4 slave has no wait states except on the table windows. Every register
+is 32 bits wide and word aligned. An access is refused with ``pslverr`` and has
+no effect when its address is unmapped or not word aligned, when it writes a
+read-only register, when a write has a ``pstrb`` other than ``1111``, or when it
+writes a value outside a field's legal range. Reserved bits read as zero and
+ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x4D544631``
+     - Block identifier
+   * - ``0x004``
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0] EN``: accept events. ``[1] RELOCK``: write 1 to unlock the slot
+       timer. ``[2] CNT_CLR``: write 1 to clear every counter. Bits 1 and 2
+       read as 0.
+   * - ``0x008``
+     - ``STATUS``
+     - W1C
+     - 0
+     - Sticky error bits, see below
+   * - ``0x00C``
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - Interrupt enable, same layout as ``STATUS``
+   * - ``0x010``
+     - ``HT_THRESH``
+     - RW
+     - 5
+     - ``[2:0]`` layers a Hough cell needs, legal 1 to 6
+   * - ``0x014``
+     - ``MIN_LAYERS``
+     - RW
+     - 4
+     - ``[2:0]`` layers an r-z combination needs, legal 2 to 6
+   * - ``0x018``
+     - ``CHI2_CUT``
+     - RW
+     - 511
+     - ``[8:0]`` largest ``CHI2_RPHI + CHI2_RZ`` a track may have
+   * - ``0x01C``
+     - ``Z0_WIN``
+     - RW
+     - 4800
+     - ``[15:0]`` largest seed ``|z0|``, z LSB
+   * - ``0x020``
+     - ``COT_WIN``
+     - RW
+     - 8192
+     - ``[15:0]`` largest seed ``|cot(theta)|``, LSB 2^-12
+   * - ``0x024``
+     - ``COLLECT_MARGIN``
+     - RW
+     - 0
+     - ``[15:0]`` widening of each candidate phi window, 1/16 phi LSB
+   * - ``0x028``
+     - ``HT_KR``
+     - RW
+     - 0
+     - ``[17:0]`` Hough increment per unit radius
+   * - ``0x02C``
+     - ``KF_KR``
+     - RW
+     - 0
+     - ``[17:0]`` Kalman r-phi slope per unit radius
+   * - ``0x040``
+     - ``BANK_OWNER0``
+     - RW
+     - ``0xFFFFFFFF``
+     - Owner lane of geometry banks 0 to 7, bank ``b`` in bits ``[4b+3:4b]``.
+       Values 12 to 15 leave the bank unowned.
+   * - ``0x044``
+     - ``BANK_OWNER1``
+     - RW
+     - ``0xFFFFFFFF``
+     - Banks 8 to 15, bank ``b`` in bits ``[4(b-8)+3:4(b-8)]``
+   * - ``0x048``
+     - ``SLOT_STATUS``
+     - RO
+     - 0
+     - ``[0] LOCKED``, ``[7:4]`` tag of the last released event
+   * - ``0x050``
+     - ``EVENT_CNT``
+     - RO
+     - 0
+     - Events released
+   * - ``0x054``
+     - ``TRACK_CNT``
+     - RO
+     - 0
+     - Track beats sent
+   * - ``0x058``
+     - ``STUB_DROP_CNT``
+     - RO
+     - 0
+     - Stubs dropped by the geometry lookup
+   * - ``0x05C``
+     - ``LIST_FULL_CNT``
+     - RO
+     - 0
+     - Stub matches refused by full candidate lists
+   * - ``0x060``
+     - ``FIT_DROP_CNT``
+     - RO
+     - 0
+     - Fit jobs dropped
+   * - ``0x064``
+     - ``EVT_DROP_CNT``
+     - RO
+     - 0
+     - Events dropped whole at the output
+   * - ``0x068``
+     - ``TRUNC_CNT``
+     - RO
+     - 0
+     - Frames truncated
+   * - ``0x06C``
+     - ``CAND_OVF_CNT``
+     - RO
+     - 0
+     - Events with a candidate overflow
+   * - ``0x070``
+     - ``LATE_FRAME_CNT``
+     - RO
+     - 0
+     - Late frames discarded, all lanes
+   * - ``0x080 + 4i``
+     - ``LANE_ERR_CNT[i]``
+     - RO
+     - 0
+     - Events in which lane ``i`` (0 to 11) had a status other than ``OK``
+   * - ``0x100 + 32l``
+     - ``R_NOM[l]``
+     - RW
+     - 0
+     - ``[15:0]`` nominal radius of layer ``l`` (0 to 5), r LSB
+   * - ``0x104 + 32l``
+     - ``BEND_WIN[l]``
+     - RW
+     - 64
+     - ``[9:0]`` half-width of the bend window, 1/64 column
+   * - ``0x108 + 32l``
+     - ``Z_WIN[l]``
+     - RW
+     - 160
+     - ``[15:0]`` r-z residual window, z LSB
+   * - ``0x10C + 32l``
+     - ``VAR_PHI[l]``
+     - RW
+     - 0
+     - ``[15:0]`` r-phi measurement variance, Kalman units
+   * - ``0x110 + 32l``
+     - ``VAR_Z[l]``
+     - RW
+     - 0
+     - ``[15:0]`` r-z measurement variance, Kalman units
+   * - ``0x200 + 4p``
+     - ``INV_DR[p]``
+     - RW
+     - 0
+     - ``[17:0]`` ``2^29 / (R_NOM[b] - R_NOM[a])`` for layer pair ``p``
+   * - ``0x1000 + 8(32l + c) + 4v``
+     - ``MS[l][c][v]``
+     - RW
+     - not reset
+     - ``[15:0]`` scattering variance for layer ``l``, Hough column ``c`` and
+       view ``v`` (0 r-phi, 1 r-z), Kalman units
+   * - ``0x4000 + 16e + 4w``
+     - ``GEO[e][w]``
+     - RW
+     - not reset
+     - Geometry entry ``e`` (0 to 1023), word ``w`` (0 to 2). Word 3 is
+       unmapped.
+
+The layer pair index ``p`` runs over ``(a, b)`` with ``a < b`` in the order
+``(0,1), (0,2), ..., (0,5), (1,2), ..., (4,5)``, so ``p`` goes from 0 to 14.
+
+``STATUS`` bits, each set by the hardware when its condition occurs and cleared
+by writing 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Name
+     - Set when
+   * - ``[11:0]``
+     - ``LANE_ERR``
+     - Lane ``i`` had a status other than ``OK`` or sent a late frame
+   * - ``[16]``
+     - ``STUB_DROP``
+     - A stub was dropped by the geometry lookup
+   * - ``[17]``
+     - ``CAND_OVF``
+     - An event had a candidate overflow
+   * - ``[18]``
+     - ``LIST_FULL``
+     - A candidate list refused a stub
+   * - ``[19]``
+     - ``FIT_DROP``
+     - A fit job was dropped
+   * - ``[20]``
+     - ``TRACK_OVF``
+     - More than 24 tracks passed selection in an event
+   * - ``[21]``
+     - ``OUT_TRUNC``
+     - A frame was truncated
+   * - ``[22]``
+     - ``EVT_DROP``
+     - An event was dropped whole at the output
+   * - ``[23]``
+     - ``KF_SAT``
+     - A fit saturated
+   * - ``[24]``
+     - ``OUT_ABORT``
+     - An abort trailer was sent after a reset
+
+Counters are 32 bits and wrap.
+
+Geometry table
+~~~~~~~~~~~~~~
+
+The table holds 1,024 entries in 16 banks of 64. Entry ``e`` is in bank
+``e / 64``. A bank serves only the lane named by its owner field, so a sector
+map fits when the module count of each lane, rounded up to a multiple of 64,
+adds up to at most 1,024 over the twelve lanes.
+
+.. list-table:: Geometry entry
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word, bits
+     - Field
+     - Description
+   * - 0 ``[19:0]``
+     - ``PHI_REF``
+     - phi of half-strip 0, two's complement, phi LSB
+   * - 0 ``[31:20]``
+     - ``DZ``
+     - Segment pitch, unsigned, z LSB
+   * - 1 ``[17:0]``
+     - ``DPHI``
+     - phi per half-strip, unsigned, 2^-11 phi LSB
+   * - 1 ``[27:18]``
+     - ``BSCALE``
+     - q/pT per half-strip of bend, two's complement, 1/64 column
+   * - 1 ``[29:28]``
+     - ``OVERLAP``
+     - Bit 0: module lies in the overlap with the lower neighbour sector, bit
+       1: with the upper one
+   * - 1 ``[31]``
+     - ``VALID``
+     - Entry in use
+   * - 2 ``[15:0]``
+     - ``R``
+     - Radius, unsigned, r LSB
+   * - 2 ``[31:16]``
+     - ``Z_REF``
+     - z of segment 0, two's complement, z LSB
+
+Writes to words 0 and 1 go to staging registers. A write to word 2 commits
+``{word 2, staged word 1, staged word 0}`` to the entry, so software writes the
+three words in order. A read of any word reads the entry from the table. The
+commit and the read each wait for a cycle in which the entry's bank has no
+lookup; ``pready`` stays low until then. Such a cycle comes at least once every
+36 cycles, so a table access never waits longer than 36 cycles.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - LSB
+   * - phi (stub, ``PHI0``)
+     - 1/4096 of a Hough bin, where a bin is 1/60 of the sector width
+   * - r
+     - 1/32 mm
+   * - z, ``Z0``
+     - 1/16 mm
+   * - ``QPT``
+     - 1/2048 of a Hough column, where a column is 1/32 of the q/pT range
+   * - ``COT``
+     - 2^-12
+
+The toy detector (``model/toysim.py``) sets the physical values: nine sectors,
+so a sector is 40 degrees wide, and a q/pT range of plus and minus 1/3 c/GeV.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+- A ``STATUS`` bit that is set by the hardware in the same cycle as a W1C write
+  to it stays set.
+- ``CTRL.CNT_CLR`` clears every counter. An increment in the same cycle is
+  lost.
+- A geometry commit and a stub lookup never use a bank in the same cycle.
+  Stubs looked up before the commit see the old entry and later ones the new
+  entry. A scattering-table write takes effect for fit jobs built after it.
+- Any other register write takes effect in the next cycle. Events in flight
+  may see a mixture of old and new values, so software changes the
+  configuration only while ``CTRL.EN`` is 0 and no event is in flight (for
+  example, 400 cycles after clearing ``EN``).
+
+Resets
+------
+
+``rst_n`` resets the datapath: every event in flight, the lanes, the slot
+timer and the output framing. Registers, counters, status and both tables keep
+their values, so a run can restart without reloading the tables.
+
+``presetn`` resets the registers, the counters and the status to the values
+above. It also holds the datapath in reset, so it has every effect of
+``rst_n`` as well. Table contents are never reset.
+
+Both resets pass through a two-flop synchronizer. The block leaves reset in
+the third cycle after the reset input is first sampled high. In that cycle,
+and not before, ``s_axis_tready`` rises and the APB slave can complete a
+transfer (``pready`` is low in reset). ``m_axis_tvalid`` is low in reset.
+
+After a datapath reset every lane discards beats until its next header, the
+slot timer is unlocked, and the event tag restarts at 0. No event released
+before the reset produces any more output. If the output had sent a header
+and its frame had not ended when the reset came, the first beat after reset
+is an abort trailer (``ABORT`` set, ``tlast`` set, counts, ``EVENT_ID`` and
+``TAG`` zero), so that the receiver's packet is closed before the next header.
+This open-frame state is cleared only by a trailer transfer or by both resets
+being low in the same cycle, so power-up never sends an abort trailer.

@@ -1,0 +1,23 @@
+// top: mtf_top
++incdir+rtl
+rtl/mtf_reset_sync.v
+rtl/mtf_ram_1p.v
+rtl/mtf_ram_1r1w.v
+rtl/mtf_crc16_64.v
+rtl/mtf_link_lane.v
+rtl/mtf_link_rx.v
+rtl/mtf_stub_fmt.v
+rtl/mtf_stub_buf.v
+rtl/mtf_ht_array.v
+rtl/mtf_ht_readout.v
+rtl/mtf_ht.v
+rtl/mtf_stub_collect.v
+rtl/mtf_rz_filter.v
+rtl/mtf_kf_recip.v
+rtl/mtf_kf_update.v
+rtl/mtf_kf_engine.v
+rtl/mtf_kf.v
+rtl/mtf_track_sel.v
+rtl/mtf_out.v
+rtl/mtf_regs.v
+rtl/mtf_top.v
