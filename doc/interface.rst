@@ -240,9 +240,9 @@ applies in this order:
      - The trailer has not been accepted by the end of cycle ``S + 34``
    * - 4
      - ``PROTOCOL``
-     - Lane ID wrong, a beat of type ``00`` in the frame, a second header before
-       the trailer, ``tlast`` set on a non-trailer or clear on the trailer, or
-       a trailer count that differs from the stubs received
+     - Lane ID wrong, a beat of type ``00`` in the frame, ``tlast`` set on a
+       non-trailer or clear on the trailer, or a trailer count that differs
+       from the stubs received
    * - 3
      - ``CRC``
      - The trailer's CRC differs from the CRC of the beats received
@@ -255,8 +255,10 @@ its stubs reaches a candidate list, its Hough votes are masked before the
 readout counts layers, its committed stub count is zero, its
 ``STATUS.LANE_ERR`` bit is set and its ``LANE_ERR_CNT`` is incremented. The
 other lanes of the event are processed normally. A second header before the
-trailer ends the open frame with ``PROTOCOL`` and is then handled as a new
-header. Stub and trailer beats outside a frame are discarded.
+trailer ends the open frame and is handled as a new header. The ended frame
+reports ``TRUNCATED``, because its trailer never comes. A lane joins an event
+with its first header in the window, and a further header in the same window
+is late. Beats other than headers outside a frame are discarded.
 
 Lanes never stall: ``s_axis_tready`` is high in every cycle outside reset.
 While ``CTRL.EN`` is 0 every beat is accepted and discarded.
@@ -268,8 +270,12 @@ Each accepted stub is looked up in the geometry table by its module ID. A stub
 whose entry is invalid (``VALID`` clear), or whose bank is not owned by the
 lane that carried it, is dropped and counted in the header's ``N_STUB_DROP``
 field, in ``STUB_DROP_CNT`` and in ``STATUS.STUB_DROP``. Dropped stubs take no
-slot in the stub buffer. The conversion to global coordinates is given in the
-architecture notes.
+slot in the stub buffer. The stubs of a lane that fails a check at its trailer
+are looked up and their drops counted like any others, and those of a missing
+or mismatched lane are not. A lane's stubs are looked up in arrival order, at
+most one per cycle and none before cycle ``S``, and only the first 32 stubs of
+a frame that are looked up by cycle ``S + 35`` count. The conversion to global
+coordinates is given in the architecture notes.
 
 Output stream
 -------------
