@@ -382,7 +382,8 @@ last track of an event leaves by ``S + D_OUT + 24``.
      - ``{candidate rank[4:0], combination}``
    * - ``[127]``
      - ``SAT``
-     - A value saturated in the fit or in this beat's fields
+     - A value saturated in the fit or in this beat's parameter fields. A
+       chi-square field held at 255 does not set it.
 
 A stub's slot is its position among the stored stubs of its lane in the event,
 counting from 0 in arrival order.
