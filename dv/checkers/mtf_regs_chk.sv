@@ -1,0 +1,95 @@
+// Bound assertions of mtf_regs: APB4 slave rules, the geometry request handshake and pulses.
+
+module mtf_regs_chk (
+    input logic clk,
+    input logic presetn,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [14:0] paddr,
+    input logic [3:0] pstrb,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic cfg_relock,
+    input logic geo_req,
+    input logic geo_we,
+    input logic [9:0] geo_addr,
+    input logic [95:0] geo_wdata,
+    input logic geo_ack,
+    // internal
+    input logic table_access,
+    input logic [31:0] status,
+    input logic [31:0] irq_en
+);
+
+  wire access = psel && penable;
+  wire complete = access && pready;
+
+  // SLAVE RULES
+  // No transfer completes in reset, and only a table access waits.
+  always @(posedge clk) begin
+    if (!presetn) begin
+      a_ready_in_reset : assert (!pready);
+    end
+  end
+
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!presetn) access && !table_access |-> pready);
+  a_error_unaligned :
+  assert property (@(posedge clk) disable iff (!presetn)
+    complete && paddr[1:0] != 2'b00 |-> pslverr);
+  a_error_strobe :
+  assert property (@(posedge clk) disable iff (!presetn)
+    complete && pwrite && pstrb != 4'hF |-> pslverr);
+  a_error_read_only :
+  assert property (@(posedge clk) disable iff (!presetn)
+    complete && pwrite && (paddr == 15'h000 || paddr == 15'h048) |-> pslverr);
+  a_table_no_error :
+  assert property (@(posedge clk) disable iff (!presetn) complete && table_access |-> !pslverr);
+
+  // GEOMETRY REQUEST
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!presetn) geo_req && !geo_ack |=> geo_req);
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!presetn) geo_req && !geo_ack |=> $stable(
+      geo_we
+  ) && $stable(
+      geo_addr
+  ) && $stable(
+      geo_wdata
+  ));
+  a_req_drops :
+  assert property (@(posedge clk) disable iff (!presetn) geo_ack |=> !geo_req);
+  a_req_in_access :
+  assert property (@(posedge clk) disable iff (!presetn) geo_req |-> access && table_access);
+
+  // PULSES AND INTERRUPT
+  a_relock_pulse :
+  assert property (@(posedge clk) disable iff (!presetn) cfg_relock |=> !cfg_relock);
+  a_irq :
+  assert property (@(posedge clk) disable iff (!presetn) 1'b1 |=> irq == $past(|(status & irq_en)));
+
+endmodule
+
+bind mtf_regs mtf_regs_chk u_mtf_regs_chk (
+    .clk         (clk),
+    .presetn     (presetn),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pstrb       (pstrb),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .irq         (irq),
+    .cfg_relock  (cfg_relock),
+    .geo_req     (geo_req),
+    .geo_we      (geo_we),
+    .geo_addr    (geo_addr),
+    .geo_wdata   (geo_wdata),
+    .geo_ack     (geo_ack),
+    .table_access(table_reg),
+    .status      (status),
+    .irq_en      (irq_en_reg)
+);

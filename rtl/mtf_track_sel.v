@@ -1,0 +1,370 @@
+// Track selection: chi-square cut, duplicate removal, ownership and pT order per event.
+
+module mtf_track_sel (
+    clk,
+    rst_n,
+    s_res_valid,
+    s_res_data,
+    s_res_tag,
+    s_kev_valid,
+    s_kev_tag,
+    s_kev_flags,
+    s_kev_nfit,
+    cfg_chi2_cut,
+    m_sel_valid,
+    m_sel_tag,
+    m_sel_n_tracks,
+    m_sel_flags,
+    m_sel_track_ovf,
+    m_sel_sat,
+    trk_rd_index,
+    trk_rd_data,
+    trk_release
+);
+
+  `include "mtf_defs.vh"
+
+  localparam integer ENTRY_W = $clog2(N_FIT);
+  localparam integer TRACK_INDEX_W = $clog2(N_TRACK);
+  localparam integer TRI_W = N_FIT * (N_FIT - 1) / 2;
+  localparam integer LANES = 8;  // as in mtf_track_sel_rank
+  localparam integer STEPS = (N_FIT + LANES - 1) / LANES;
+  localparam integer N_SET = 3;  // collect, select, send
+  localparam integer SET_W = 2;
+  localparam integer ROWS = N_FIT / 2;  // per RAM bank of a set
+  localparam integer ROW_W = $clog2(ROWS);
+  localparam integer EVQ_DEPTH = 4;
+  localparam integer EVQ_W = 2;
+  localparam integer SENDQ_DEPTH = 4;
+  localparam integer SENDQ_W = 2;
+  // The result leaves T_SEL_DONE - T_FIT_DEADLINE cycles after the marker.
+  // The timer is loaded at the end of the marker cycle and the output is
+  // registered, so it counts two cycles less.
+  localparam integer SEL_TIMER = T_SEL_DONE - T_FIT_DEADLINE - 2;
+  localparam integer TIMER_W = $clog2(SEL_TIMER + 1);
+  // Latest timer value at which a handoff still ranks in time
+  localparam integer FORCE_AT = STEPS + 1;
+  localparam [TIMER_W-1:0] TIMER_LOAD = SEL_TIMER[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] TIMER_FORCE = FORCE_AT[TIMER_W-1:0];
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  // fitted tracks
+  input wire [N_COMB-1:0] s_res_valid;
+  input wire [N_COMB*RES_W-1:0] s_res_data;
+  input wire [N_COMB*TAG_W-1:0] s_res_tag;
+  input wire s_kev_valid;
+  input wire [TAG_W-1:0] s_kev_tag;
+  input wire [EVF_W-1:0] s_kev_flags;
+  input wire [NFIT_W-1:0] s_kev_nfit;
+  input wire [CHI2_CUT_W-1:0] cfg_chi2_cut;
+  // selection result
+  output reg m_sel_valid;
+  output reg [TAG_W-1:0] m_sel_tag;
+  output reg [NCAND_W-1:0] m_sel_n_tracks;
+  output reg [EVF_W-1:0] m_sel_flags;
+  output reg m_sel_track_ovf;
+  output reg m_sel_sat;
+  // track read port of the send set, data one cycle after the index
+  input wire [NCAND_W-1:0] trk_rd_index;
+  output wire [RES_W-1:0] trk_rd_data;
+  input wire trk_release;
+
+  // EVENT QUEUE
+  // Entries from the marker to the selection result. Pointers carry a wrap bit.
+  reg [EVQ_W:0] evq_wr_reg;
+  reg [EVQ_W:0] evq_col_reg;  // event being collected
+  reg [EVQ_W:0] evq_iss_reg;  // next result to send
+  reg [TAG_W-1:0] evq_tag_reg[0:EVQ_DEPTH-1];
+  reg [EVF_W-1:0] evq_flags_reg[0:EVQ_DEPTH-1];
+  reg [NFIT_W-1:0] evq_nfit_reg[0:EVQ_DEPTH-1];
+  reg [TIMER_W-1:0] evq_timer_reg[0:EVQ_DEPTH-1];
+  reg [EVQ_DEPTH-1:0] evq_claimed_reg;  // owns a track set
+  reg [SET_W-1:0] evq_set_reg[0:EVQ_DEPTH-1];
+  reg [EVQ_DEPTH-1:0] evq_done_reg;
+  reg [NCAND_W-1:0] evq_n_tracks_reg[0:EVQ_DEPTH-1];
+  reg [EVQ_DEPTH-1:0] evq_ovf_reg;
+  reg [EVQ_DEPTH-1:0] evq_sat_reg;
+
+  wire [EVQ_W-1:0] col = evq_col_reg[EVQ_W-1:0];
+  wire [EVQ_W-1:0] col_next = col + 1'b1;
+  wire [EVQ_W:0] col_after = evq_col_reg + 1'b1;
+  wire [EVQ_W-1:0] iss = evq_iss_reg[EVQ_W-1:0];
+  wire evq_full = (evq_wr_reg ^ evq_iss_reg) == {1'b1, {EVQ_W{1'b0}}};
+  wire ev_valid = evq_col_reg != evq_wr_reg;
+  wire next_valid = ev_valid && col_after != evq_wr_reg;
+  wire iss_ready = evq_iss_reg != evq_col_reg && evq_done_reg[iss] &&
+      evq_timer_reg[iss] == {TIMER_W{1'b0}};
+  wire ev_force = evq_timer_reg[col] <= TIMER_FORCE;
+
+  // COMPARISON CONTEXT
+  wire cmp_done;
+  wire [NFIT_W-1:0] cmp_done_count;
+  wire [N_FIT-1:0] cmp_done_kept;
+  wire [N_FIT-1:0] cmp_done_sat;
+  wire [TRI_W-1:0] cmp_done_tri;
+  wire [N_COMB-1:0] wr_valid;
+  wire [N_COMB-1:0] wr_next;
+  wire [N_COMB*ENTRY_W-1:0] wr_entry;
+  wire [N_COMB*RES_W-1:0] wr_data;
+  wire rank_free;
+
+  mtf_track_sel_cmp u_cmp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_res_valid (s_res_valid),
+      .s_res_data  (s_res_data),
+      .s_res_tag   (s_res_tag),
+      .cfg_chi2_cut(cfg_chi2_cut),
+      .ev_valid    (ev_valid),
+      .ev_tag      (evq_tag_reg[col]),
+      .ev_nfit     (evq_nfit_reg[col]),
+      .ev_force    (ev_force),
+      .next_valid  (next_valid),
+      .next_tag    (evq_tag_reg[col_next]),
+      .next_nfit   (evq_nfit_reg[col_next]),
+      .rank_free   (rank_free),
+      .done        (cmp_done),
+      .done_count  (cmp_done_count),
+      .done_kept   (cmp_done_kept),
+      .done_sat    (cmp_done_sat),
+      .done_tri    (cmp_done_tri),
+      .wr_valid    (wr_valid),
+      .wr_next     (wr_next),
+      .wr_entry    (wr_entry),
+      .wr_data     (wr_data)
+  );
+
+  // TRACK SET OWNERSHIP
+  // A set is taken by the first fit of an event and freed when out releases
+  // it. Events without fits take none and pass a null entry to out.
+  reg [N_SET-1:0] set_busy_reg;
+
+  wire claim_ev = |(wr_valid & ~wr_next) && !evq_claimed_reg[col];
+  wire claim_next = |(wr_valid & wr_next);
+  wire [N_SET-1:0] set_free = ~set_busy_reg;
+  // With no free set the claim falls on set 0, which the checker reports
+  wire [SET_W-1:0] free_first = set_free[0] ? 2'd0 : set_free[1] ? 2'd1 : set_free[2] ? 2'd2 : 2'd0;
+  wire [SET_W-1:0] free_second = (set_free[0] && set_free[1]) ? 2'd1 : set_free[2] ? 2'd2 : 2'd0;
+  wire [SET_W-1:0] ev_set = evq_claimed_reg[col] ? evq_set_reg[col] : free_first;
+  wire [SET_W-1:0] next_set = claim_ev ? free_second : free_first;
+
+  // SEND QUEUE
+  reg [SENDQ_W:0] sendq_wr_reg;
+  reg [SENDQ_W:0] sendq_rd_reg;
+  reg [SENDQ_DEPTH-1:0] sendq_real_reg;
+  reg [SET_W-1:0] sendq_set_reg[0:SENDQ_DEPTH-1];
+
+  wire [SENDQ_W-1:0] sendq_head = sendq_rd_reg[SENDQ_W-1:0];
+  wire sendq_empty = sendq_wr_reg == sendq_rd_reg;
+  wire release_real = trk_release && !sendq_empty && sendq_real_reg[sendq_head];
+  wire [SET_W-1:0] send_set = sendq_set_reg[sendq_head];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_busy_reg <= {N_SET{1'b0}};
+    end else begin
+      set_busy_reg <= (set_busy_reg & ~({{(N_SET - 1) {1'b0}}, release_real} << send_set)) |
+          ({{(N_SET - 1) {1'b0}}, claim_ev} << ev_set) |
+          ({{(N_SET - 1) {1'b0}}, claim_next} << next_set);
+    end
+  end
+
+  // RANKING
+  wire rank_load = cmp_done && cmp_done_count != {NFIT_W{1'b0}};
+  wire [LANES-1:0] map_we;
+  wire [SET_W-1:0] map_set;
+  wire [LANES*TRACK_INDEX_W-1:0] map_rank;
+  wire [LANES*ENTRY_W-1:0] map_entry;
+  wire rank_result;
+  wire [EVQ_W-1:0] rank_event;
+  wire [NCAND_W-1:0] rank_n_tracks;
+  wire rank_ovf;
+  wire rank_sat;
+
+  mtf_track_sel_rank u_rank (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (rank_load),
+      .load_kept      (cmp_done_kept),
+      .load_sat       (cmp_done_sat),
+      .load_tri       (cmp_done_tri),
+      .load_set       (ev_set),
+      .load_event     (col),
+      .free           (rank_free),
+      .map_we         (map_we),
+      .map_set        (map_set),
+      .map_rank       (map_rank),
+      .map_entry      (map_entry),
+      .result_valid   (rank_result),
+      .result_event   (rank_event),
+      .result_n_tracks(rank_n_tracks),
+      .result_ovf     (rank_ovf),
+      .result_sat     (rank_sat)
+  );
+
+  // EVENT QUEUE UPDATE
+  wire issue = iss_ready;
+  integer e;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evq_wr_reg  <= {(EVQ_W + 1) {1'b0}};
+      evq_col_reg <= {(EVQ_W + 1) {1'b0}};
+      evq_iss_reg <= {(EVQ_W + 1) {1'b0}};
+    end else begin
+      if (s_kev_valid && !evq_full) begin
+        evq_wr_reg <= evq_wr_reg + 1'b1;
+      end
+      if (cmp_done) begin
+        evq_col_reg <= col_after;
+      end
+      if (issue) begin
+        evq_iss_reg <= evq_iss_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < EVQ_DEPTH; e = e + 1) begin
+      if (s_kev_valid && !evq_full && evq_wr_reg[EVQ_W-1:0] == e[EVQ_W-1:0]) begin
+        evq_tag_reg[e] <= s_kev_tag;
+        evq_flags_reg[e] <= s_kev_flags;
+        evq_nfit_reg[e] <= s_kev_nfit;
+        evq_timer_reg[e] <= TIMER_LOAD;
+        evq_claimed_reg[e] <= 1'b0;
+        evq_done_reg[e] <= 1'b0;
+      end else begin
+        if (evq_timer_reg[e] != {TIMER_W{1'b0}}) begin
+          evq_timer_reg[e] <= evq_timer_reg[e] - 1'b1;
+        end
+        if ((claim_ev && col == e[EVQ_W-1:0]) || (claim_next && col_next == e[EVQ_W-1:0])) begin
+          evq_claimed_reg[e] <= 1'b1;
+          evq_set_reg[e] <= col == e[EVQ_W-1:0] ? ev_set : next_set;
+        end
+        if (cmp_done && !rank_load && col == e[EVQ_W-1:0]) begin
+          evq_done_reg[e] <= 1'b1;
+          evq_n_tracks_reg[e] <= {NCAND_W{1'b0}};
+          evq_ovf_reg[e] <= 1'b0;
+          evq_sat_reg[e] <= 1'b0;
+        end
+        if (rank_result && rank_event == e[EVQ_W-1:0]) begin
+          evq_done_reg[e] <= 1'b1;
+          evq_n_tracks_reg[e] <= rank_n_tracks;
+          evq_ovf_reg[e] <= rank_ovf;
+          evq_sat_reg[e] <= rank_sat;
+        end
+      end
+    end
+  end
+
+  // SELECTION RESULT
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_sel_valid <= 1'b0;
+    end else begin
+      m_sel_valid <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      m_sel_tag <= evq_tag_reg[iss];
+      m_sel_n_tracks <= evq_n_tracks_reg[iss];
+      m_sel_flags <= evq_flags_reg[iss];
+      m_sel_track_ovf <= evq_ovf_reg[iss];
+      m_sel_sat <= evq_sat_reg[iss];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sendq_wr_reg <= {(SENDQ_W + 1) {1'b0}};
+      sendq_rd_reg <= {(SENDQ_W + 1) {1'b0}};
+    end else begin
+      if (issue) begin
+        sendq_wr_reg <= sendq_wr_reg + 1'b1;
+      end
+      if (trk_release && !sendq_empty) begin
+        sendq_rd_reg <= sendq_rd_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      sendq_real_reg[sendq_wr_reg[SENDQ_W-1:0]] <= evq_claimed_reg[iss];
+      sendq_set_reg[sendq_wr_reg[SENDQ_W-1:0]]  <= evq_set_reg[iss];
+    end
+  end
+
+  // ORDER MAPS
+  // Entry r of set x holds the fit sent in place r.
+  reg [ENTRY_W-1:0] map_reg[0:N_SET-1][0:N_TRACK-1];
+  integer x;
+  integer r;
+  integer q;
+
+  always @(posedge clk) begin
+    for (x = 0; x < N_SET; x = x + 1) begin
+      for (r = 0; r < N_TRACK; r = r + 1) begin
+        for (q = 0; q < LANES; q = q + 1) begin
+          if (map_we[q] && map_set == x[SET_W-1:0] &&
+              map_rank[q*TRACK_INDEX_W+:TRACK_INDEX_W] == r[TRACK_INDEX_W-1:0]) begin
+            map_reg[x][r] <= map_entry[q*ENTRY_W+:ENTRY_W];
+          end
+        end
+      end
+    end
+  end
+
+  // TRACK STORE
+  // Each set has two RAM banks so that two fits of one event are written in
+  // one cycle. Entry n sits in bank n[0], row n >> 1.
+  wire [ENTRY_W-1:0] rd_entry = map_reg[send_set][trk_rd_index[TRACK_INDEX_W-1:0]];
+  reg [SET_W-1:0] rd_set_reg;
+  reg rd_bank_reg;
+  wire [RES_W-1:0] bank_rdata[0:2*N_SET-1];
+
+  always @(posedge clk) begin
+    rd_set_reg  <= send_set;
+    rd_bank_reg <= rd_entry[0];
+  end
+
+  genvar gx;
+  genvar gb;
+  generate
+    for (gx = 0; gx < N_SET; gx = gx + 1) begin : g_set
+      for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+        wire [SET_W-1:0] set0 = wr_next[0] ? next_set : ev_set;
+        wire [SET_W-1:0] set1 = wr_next[1] ? next_set : ev_set;
+        wire hit0 = wr_valid[0] && set0 == gx && wr_entry[0] == gb;
+        wire hit1 = wr_valid[1] && set1 == gx && wr_entry[ENTRY_W] == gb;
+
+        mtf_ram_1r1w #(
+            .WIDTH(RES_W),
+            .DEPTH(ROWS)
+        ) u_ram (
+            .clk  (clk),
+            .we   (hit0 || hit1),
+            .waddr(hit0 ? wr_entry[1+:ROW_W] : wr_entry[ENTRY_W+1+:ROW_W]),
+            .wdata(hit0 ? wr_data[0+:RES_W] : wr_data[RES_W+:RES_W]),
+            .re   (send_set == gx && rd_entry[0] == gb),
+            .raddr(rd_entry[1+:ROW_W]),
+            .rdata(bank_rdata[gx*2+gb])
+        );
+      end
+    end
+  endgenerate
+
+  assign trk_rd_data = bank_rdata[{rd_set_reg, rd_bank_reg}];
+
+  // A small configuration sends fewer tracks than the index can count
+  generate
+    if (TRACK_INDEX_W < NCAND_W) begin : g_index_high
+      wire unused_index_high = |trk_rd_index[NCAND_W-1:TRACK_INDEX_W];
+    end
+  endgenerate
+
+endmodule
