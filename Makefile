@@ -80,6 +80,8 @@ lint-none:
 # Benches run from the repository root, start with random flop values and end
 # by printing a line that starts with PASS or FAIL.
 UNIT_TESTS :=
+UNIT_TESTS += kf
+UNIT_TESTS += ht
 
 TOP_CASES :=
 
@@ -153,6 +155,20 @@ elab:
 	  echo "PASS elab $(ELAB_TOP)"; \
 	else echo "FAIL elab $(ELAB_TOP) (see $$log)"; \
 	  grep -E '^(ERROR|Warning)|(^|: )error:' $$log | awk '!seen[$$0]++' | head -n 8 | sed 's/^/  /'; exit 1; fi
+
+# SYNTH
+# The OpenROAD flow in $(FLOW_HOME) synthesizes SYNTH_TOP from the Verilog
+# files of SYNTH_LIST for IHP SG13G2, with the RAM wrappers on SRAM macros, and
+# times the netlist at the slow corner. It passes when setup slack on
+# register-to-register paths is not negative. It builds in build/synth/<top>/
+# and is not part of CI.
+SYNTH_TOP ?= mtf_top
+SYNTH_LIST ?= rtl/mtf_top.f
+SYNTH_CORES ?= 3
+
+.PHONY: synth
+synth:
+	@NUM_CORES=$(SYNTH_CORES) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
 clean:
 	rm -rf build/lint build/model build/unit build/top build/elab build/ci

@@ -1,0 +1,332 @@
+import argparse
+import os
+import random
+import sys
+from collections import deque
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "model"))
+
+import mtf_formats as fmt  # noqa: E402
+
+# SCHEDULE
+# The cycles of results, event markers and drops follow from the start
+# calendar, written again here; the beats and fit states come from the model.
+T_JEV = 118
+T_FIT_DEADLINE = 155
+EVENT_PERIOD = 36
+KF_RING = 16
+N_ROUND = 6
+CAL_PERIOD = 12
+CAL_OPEN = 8
+RETIRE = N_ROUND * KF_RING
+PENDING_DEPTH = 16
+N_ENGINE = 8
+EVF_FIT_DROP_BIT = 7
+
+
+def calendar_pair(t):
+    """Engine pair offered a start in cycle t, or None."""
+    if t % CAL_PERIOD >= CAL_OPEN:
+        return None
+    first = t - t % RETIRE
+    earlier = sum(1 for u in range(first, t)
+                  if u % CAL_PERIOD < CAL_OPEN and u % KF_RING == t % KF_RING)
+    return earlier if earlier < N_ENGINE // 2 else None
+
+
+CALENDAR = [calendar_pair(t) for t in range(RETIRE)]
+
+
+def schedule(events, end):
+    """Cycle-level start, retire, close and drop of every job.
+
+    events: list of dicts with marker (cycle), tag, flags and jobs, a list of
+    (arrival cycle, job). A job can start from the cycle after it arrives.
+    """
+    markers = {ev["marker"]: ev for ev in events}
+    arrivals = {}
+    for ev in events:
+        ev["nfit"] = 0
+        ev["dropped"] = 0
+        for cycle, job in ev["jobs"]:
+            arrivals.setdefault(cycle, []).append((ev, job))
+    fifo = deque()
+    open_events = deque()
+    results = []
+    kevs = []
+    drops = 0
+    for cycle in range(end):
+        seq = list(fifo)
+        for ev, job in arrivals.get(cycle, []):
+            if ev in open_events:
+                seq.append((ev, job))
+            else:
+                drops += 1
+        pair = CALENDAR[(cycle + 1) % RETIRE]
+        n_start = min(2, len(seq)) if pair is not None else 0
+        for index in range(n_start):
+            ev, job = seq[index]
+            ev["nfit"] += 1
+            results.append((cycle + 1 + RETIRE, index, ev["tag"], job))
+        rest = seq[n_start:]
+        if open_events and open_events[0]["marker"] + T_FIT_DEADLINE - T_JEV - 1 == cycle:
+            ev = open_events.popleft()
+            lost = [item for item in rest if item[0] is ev]
+            rest = [item for item in rest if item[0] is not ev]
+            ev["dropped"] += len(lost)
+            drops += len(lost)
+            flags = ev["flags"] | ((1 << EVF_FIT_DROP_BIT) if ev["dropped"] else 0)
+            kevs.append((cycle + 1, ev["tag"], flags, ev["nfit"]))
+        while len(rest) > PENDING_DEPTH:
+            ev, _ = rest.pop()
+            ev["dropped"] += 1
+            drops += 1
+        fifo = deque(rest)
+        if cycle in markers:
+            open_events.append(markers[cycle])
+    return results, kevs, drops
+
+
+# CONFIGURATION
+def make_config(variant):
+    """Kalman registers: the toy detector's, or an extreme setting."""
+    import kf_tables
+    import mtf_config
+    import toysim
+
+    cfg = mtf_config.Config()
+    regs = kf_tables.kf_registers(toysim.detector_constants())
+    cfg.kf_kr = regs["KF_KR"]
+    cfg.var_phi = list(regs["VAR_PHI"])
+    cfg.var_z = list(regs["VAR_Z"])
+    cfg.ms = [[list(entry) for entry in row] for row in regs["MS"]]
+    cfg.r_nom = [toysim.r_nom(layer) for layer in range(fmt.N_LAYER)]
+    if variant == "precise":
+        cfg.var_phi = [0] * fmt.N_LAYER
+        cfg.var_z = [0] * fmt.N_LAYER
+        cfg.ms = [[[0, 0] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
+    elif variant == "coarse":
+        cfg.var_phi = [0xFFFF] * fmt.N_LAYER
+        cfg.var_z = [0xFFFF] * fmt.N_LAYER
+        cfg.ms = [[[0xFFFF, 0xFFFF] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
+    elif variant == "kr_low":
+        cfg.kf_kr = 0
+    elif variant == "kr_high":
+        cfg.kf_kr = (1 << 18) - 1
+    return cfg
+
+
+# FIT JOBS
+def clip(value, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return min(max(int(round(value)), low), high)
+
+
+def make_job(rng, cfg, mask, rank=0, comb=0, qpt=None, phi0=None, cot=None, z0=None,
+             seed_error=1.0):
+    """A fit job for a straight track in the fit's own measurement model.
+
+    qpt is in columns, phi0 in bins, cot plain, z0 in z LSB. The stubs are
+    smeared with the configured variances, and the job's seed is the true
+    cell and a perturbed r-z line.
+    """
+    import mtf_fit
+    from mtf_front import ListStub
+
+    k = max(cfg.kf_kr, mtf_fit.KR_MIN)
+    qpt = rng.uniform(-16, 16) if qpt is None else qpt
+    phi0 = rng.uniform(-30, 30) if phi0 is None else phi0
+    cot = rng.uniform(-1.2, 1.2) if cot is None else cot
+    z0 = rng.gauss(0, 800) if z0 is None else z0
+    col = min(max(int(qpt // 1) + fmt.N_COL // 2, 0), fmt.N_COL - 1)
+    bin_index = min(max(int(phi0 // 1) + fmt.N_BIN // 2, 0), fmt.N_BIN - 1)
+    stubs = [None] * fmt.N_LAYER
+    for layer in range(fmt.N_LAYER):
+        if not mask >> layer & 1:
+            continue
+        r = cfg.r_nom[layer] + rng.choice((-64, 64))
+        var_phi = cfg.var_phi[layer] + cfg.ms[layer][col][0]
+        var_z = cfg.var_z[layer] + cfg.ms[layer][col][1]
+        phi = phi0 * 4096 - k * qpt * 4096 * r / 2.0 ** 32 + rng.gauss(0, min(var_phi, 4000) ** 0.5)
+        z = z0 + r * cot / 2 + rng.gauss(0, min(8 * var_z, 4000) ** 0.5)
+        stubs[layer] = ListStub(lane_sel=rng.randrange(2), slot=rng.randrange(fmt.N_STUB),
+                                phi=clip(phi, fmt.PHI_W), r=r, z=clip(z, fmt.Z_W))
+    job_cot = clip(cot * 4096 + rng.gauss(0, 40 * seed_error), 16)
+    job_z0 = clip(z0 + rng.gauss(0, 40 * seed_error), 16)
+    return mtf_fit.Job(rank=rank, comb=comb, col=col, bin=bin_index, cot=job_cot, z0=job_z0,
+                       stubs=stubs)
+
+
+# SEGMENTS
+# Each segment starts from reset with its own registers. An event is a
+# marker followed by candidates, one per cycle, each with one or two jobs.
+class Segment:
+    def __init__(self, name, variant):
+        self.name = name
+        self.cfg = make_config(variant)
+        self.events = []
+        self.cycle = 8
+
+    def add_event(self, rng, cands, gap=EVENT_PERIOD):
+        """cands: list of job lists (one or two jobs each)."""
+        marker = self.cycle
+        tag = len(self.events) % 16
+        flags = rng.randrange(1 << EVF_FIT_DROP_BIT)
+        jobs = []
+        for index, pair in enumerate(cands):
+            for job in pair:
+                jobs.append((marker + 1 + index, job))
+        self.events.append({"marker": marker, "tag": tag, "flags": flags, "jobs": jobs})
+        self.cycle += gap
+
+
+def single_segment(rng):
+    seg = Segment("single_fits", "toy")
+    masks = [0x3F, 0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x0F, 0x17, 0x1B, 0x1D, 0x1E, 0x27, 0x33,
+             0x39, 0x3C, 0x2B, 0x35, 0x0F, 0x3C]
+    cases = [dict(qpt=0.0004), dict(qpt=-0.0004), dict(qpt=15.99), dict(qpt=-15.99),
+             dict(qpt=15.99, phi0=31.9), dict(qpt=-15.99, phi0=-31.9), dict(phi0=-31.99),
+             dict(phi0=31.99), dict(cot=1.9, z0=4000), dict(cot=-1.9, z0=-4000), dict(cot=0.0),
+             dict(z0=0.0), {}]
+    for mask in masks:
+        for case in cases:
+            job = make_job(rng, seg.cfg, mask, **case)
+            seg.add_event(rng, [[job]])
+    # far-off seeds drive the state into saturation
+    for index in range(12):
+        job = make_job(rng, seg.cfg, 0x3F, seed_error=400.0)
+        job.col = rng.randrange(fmt.N_COL)
+        job.bin = rng.choice((0, fmt.N_BIN - 1))
+        seg.add_event(rng, [[job]])
+    return seg
+
+
+def variance_segment(rng, variant, events=24):
+    seg = Segment("registers_" + variant, variant)
+    for _ in range(events):
+        cands = []
+        for rank in range(rng.randrange(1, 9)):
+            masks = rng.sample([0x3F, 0x1F, 0x3E, 0x3D, 0x2F, 0x0F, 0x3C, 0x33], 2)
+            cands.append([make_job(rng, seg.cfg, mask, rank=rank, comb=comb)
+                          for comb, mask in enumerate(masks[:rng.randrange(1, 3)])])
+        seg.add_event(rng, cands)
+    return seg
+
+
+def full_load_segment(rng, events):
+    """48 six-layer fits every 36 cycles, stepping the phase to the calendar."""
+    seg = Segment("full_load", "toy")
+    per_phase = -(-events // CAL_PERIOD)
+    for index in range(events):
+        cands = [[make_job(rng, seg.cfg, 0x3F, rank=rank, comb=comb) for comb in range(2)]
+                 for rank in range(N_ENGINE * 3)]
+        gap = EVENT_PERIOD + (1 if index % per_phase == per_phase - 1 else 0)
+        seg.add_event(rng, cands, gap)
+    return seg
+
+
+def overload_segment(rng):
+    """Events closer than the slot period, so jobs overflow and miss their deadline."""
+    seg = Segment("overload", "toy")
+    for index in range(20):
+        count = rng.choice((24, 24, 20, 0, 12))
+        cands = [[make_job(rng, seg.cfg, 0x3F, rank=rank, comb=comb) for comb in range(2)]
+                 for rank in range(count)]
+        # at most four events are open at once
+        seg.add_event(rng, cands, max(count, 10) + rng.randrange(1, 8))
+    return seg
+
+
+def mixed_segment(rng, events):
+    seg = Segment("mixed_gaps", "toy")
+    for _ in range(events):
+        cands = []
+        for rank in range(rng.randrange(0, 25)):
+            n_comb = rng.randrange(1, 3)
+            cands.append([make_job(rng, seg.cfg, rng.choice((0x3F, 0x1F, 0x3E, 0x0F, 0x3C, 0x2D)),
+                                   rank=rank, comb=comb) for comb in range(n_comb)])
+        seg.add_event(rng, cands, EVENT_PERIOD + rng.choice((0, 0, 0, 1, 5, 40)))
+    return seg
+
+
+# OUTPUT
+# Final fit state in the engine's layout (rtl/mtf_defs.vh, KALMAN ENGINE STATE)
+KF_P_W = 32
+KF_FMANT_W = 17
+KF_EXP_W = 8
+KF_X_W = 24
+KF_PS_W = 3 * KF_P_W + KF_FMANT_W + KF_EXP_W
+KF_XS_W = 2 * KF_X_W + 16
+
+
+def pack_p(state):
+    mant, exp = state.det
+    return (state.p11 | state.q12 << KF_P_W | state.p22 << 2 * KF_P_W | mant << 3 * KF_P_W
+            | (exp & 0xFF) << (3 * KF_P_W + KF_FMANT_W))
+
+
+def pack_x(state):
+    mask = (1 << KF_X_W) - 1
+    return (state.x1 & mask) | (state.x2 & mask) << KF_X_W | state.chi2 << 2 * KF_X_W
+
+
+def write_segment(out, seg):
+    import mtf_fit
+
+    cfg = seg.cfg
+    end = seg.cycle + T_FIT_DEADLINE - T_JEV + RETIRE + 40
+    results, kevs, drops = schedule(seg.events, end)
+    out.write(f"SEG {seg.name}\n")
+    out.write(f"KR {cfg.kf_kr:x}\n")
+    for layer in range(fmt.N_LAYER):
+        out.write(f"VAR {layer} {cfg.var_phi[layer]:x} {cfg.var_z[layer]:x}\n")
+        for col in range(fmt.N_COL):
+            out.write(f"MS {layer} {col} {cfg.ms[layer][col][0]:x} {cfg.ms[layer][col][1]:x}\n")
+    for ev in seg.events:
+        out.write(f"EV {ev['marker']} {ev['tag']} {ev['flags']:x}\n")
+        by_cycle = {}
+        for cycle, job in ev["jobs"]:
+            by_cycle.setdefault(cycle, []).append(job)
+        for cycle in sorted(by_cycle):
+            pair = by_cycle[cycle]
+            words = [mtf_fit.pack_job(job) for job in pair] + [0]
+            out.write(f"JOB {cycle} {ev['tag']} {(1 << len(pair)) - 1} {words[0]:x} {words[1]:x}\n")
+    n_sat = 0
+    for cycle, index, tag, job in sorted(results, key=lambda item: (item[0], item[1])):
+        fields, beat = mtf_fit.kf_fit(cfg, job)
+        (rphi, rz), _ = mtf_fit.kf_states(cfg, job)
+        n_sat += fields["sat"]
+        p_state = pack_p(rphi) | pack_p(rz) << KF_PS_W
+        x_state = pack_x(rphi) | pack_x(rz) << KF_XS_W
+        out.write(f"RES {cycle} {index} {tag} {beat:x} fit{job.fit_id}/tag{tag} "
+                  f"{job.mask >> (fmt.N_LAYER - 1)} {p_state:x} {x_state:x} {int(rphi.sat or rz.sat)}\n")
+    for cycle, tag, flags, nfit in kevs:
+        out.write(f"KEV {cycle} {tag} {flags:x} {nfit}\n")
+    out.write(f"DROPS {drops}\n")
+    out.write(f"END {end}\n")
+    return len(results), drops, n_sat
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the mtf_kf unit test vectors.")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--full-events", type=int, default=1000)
+    args = parser.parse_args(argv)
+    rng = random.Random(args.seed)
+    segments = [single_segment(rng)]
+    for variant in ("precise", "coarse", "kr_low", "kr_high"):
+        segments.append(variance_segment(rng, variant))
+    segments += [overload_segment(rng), mixed_segment(rng, 60), full_load_segment(rng, args.full_events)]
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as out:
+        out.write("# mtf_kf unit vectors, written by dv/unit/kf/gen_vectors.py\n")
+        for seg in segments:
+            fits, drops, n_sat = write_segment(out, seg)
+            print(f"{seg.name}: {len(seg.events)} events, {fits} fits, {drops} drops, "
+                  f"{n_sat} saturated")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,8 @@
+// top: mtf_kf
++incdir+rtl
+rtl/mtf_ram_1r1w.v
+rtl/mtf_kf_recip.v
+rtl/mtf_kf_update.v
+rtl/mtf_kf_prep.v
+rtl/mtf_kf_engine.v
+rtl/mtf_kf.v
