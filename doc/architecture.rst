@@ -55,7 +55,7 @@ Units and boundaries
      - Good-lane mask at ``S_F + T_CLOSE``
    * - stub_buf
      - out
-     - Event record at ``S_F + T_CLOSE``: tag, IDs, lane status, stub counts
+     - Event record at ``S_F + T_RECORD``: tag, IDs, lane status, stub counts
    * - stub_buf
      - stub_collect
      - Replay of slot ``j`` of every lane at ``S_F + T_REPLAY + j``, with valid
@@ -106,9 +106,12 @@ count from ``S_F``. The constants are in ``rtl/mtf_defs.vh``.
    * - Last formatted stub of the stub window
      - ``T_STUB_CLOSE``
      - 35
-   * - Lane status final, stub counts committed, record to out
+   * - Lane status final, good-lane mask
      - ``T_CLOSE``
      - 30
+   * - Stub counts committed, record to out
+     - ``T_RECORD``
+     - 38
    * - Ranked candidates handed to stub_collect
      - ``T_CAND_READY``
      - 72
@@ -161,10 +164,11 @@ limit.
      - 72 to 131
      - 2
    * - Track set (collect, select, send)
-     - 215 to 300, longer under a stall
+     - First fit (215) until the frame sends no more tracks, by 302 at the
+       latest, when the next event becomes due
      - 3
    * - Event record in out
-     - 30 to the trailer
+     - 38 to the trailer
      - FIFO of 16
 
 Arithmetic
@@ -190,7 +194,8 @@ With the geometry entry of the stub's module::
    col_lo = max(lo, 0),  col_hi = min(hi, 31),  win_valid = col_lo <= col_hi
 
 ``l`` is the lane's layer. The overlap flag is set when either ``OVERLAP`` bit
-of the entry is set. The toy detector chooses tables for which phi and z never
+of the entry is set. The formatted stub holds ``col_lo`` and ``col_hi``
+clamped to 0 to 31, so they carry no meaning when ``win_valid`` is clear. The toy detector chooses tables for which phi and z never
 wrap.
 
 Hough transform
@@ -225,8 +230,8 @@ the array has a greater count, or an equal count and an earlier key
 more than 24 cells are kept, ``CAND_OVF`` is set.
 
 Each candidate carries a phi window per layer ``l``. With the nominal increment
-``inc_l = round(R_NOM[l] * HT_KR, 16)`` and ``M = COLLECT_MARGIN``, in 1/16 phi
-LSB::
+``inc_l = round(R_NOM[l] * HT_KR, 16)``, kept to 16 bits like a stub's ``inc``,
+and ``M = COLLECT_MARGIN``, in 1/16 phi LSB::
 
    lo_l = j * 65536 - 2^21 - (c - 15) * inc_l - M
    hi_l = (j + 1) * 65536 - 2^21 - 1 - (c - 16) * inc_l + M
@@ -256,6 +261,9 @@ lists, or with fewer than two, gives no job. Seed ``s = 4 i + k`` pairs stub
    cot = round((z_k - z_i) * INV_DR[p], 16)                  (2^-12)
    z0  = z_i - round(R_NOM[a] * cot, 13)                     (z LSB)
    valid seed: |z0| <= Z0_WIN and |cot| <= COT_WIN
+
+A seed is also invalid when ``cot`` or ``z0`` lies outside the 16-bit two's
+complement range of its job field, whatever the windows allow.
 
 For every other layer ``l`` with a non-empty list::
 
@@ -288,6 +296,17 @@ lower combination first within a cycle. A job that has not started by
 ``S_F + T_FIT_DEADLINE`` is dropped and flagged (``FIT_DROP``). Fits retire in
 start order, 96 cycles after their start.
 
+A job can start in the cycle after it arrives, which is what a full event of
+48 fits needs to meet the deadline at every phase of the calendar. When a
+cycle starts two jobs, the older goes to engine ``2 o``. A job that arrives
+while the FIFO holds 16 jobs that do not start in that cycle is dropped and
+flagged in the same way. The event marker to track_sel leaves at
+``S_F + T_FIT_DEADLINE`` with the number of fits started for the event, and
+with ``FIT_DROP`` set when any of its jobs was dropped. The drops are
+counted after the marker, two per cycle. Up to four events can wait for
+their deadline at once. With fewer engines (``MTF_SMALL``) only the pairs
+that exist take starts.
+
 Track selection
 ~~~~~~~~~~~~~~~
 
@@ -303,6 +322,12 @@ For the fits of one event, in this order:
    sector's half-open range of 60 bins.
 4. Sort by ``|QPT|`` (smaller first, that is higher pT first), then fit ID.
    The first 24 are sent. If more remain, ``TRACK_OVF`` is set.
+
+track_sel compares every fit, as it arrives, with the fits of its event that
+arrived before it, and keeps the duplicate removals and the pairwise order.
+After the last fit it ranks the kept fits, eight per cycle. A fit that arrives
+after ``S_F + 253`` is too late: the event is closed without it, so that its
+result still leaves at ``S_F + T_SEL_DONE``.
 
 Tie-break keys
 --------------
@@ -408,3 +433,332 @@ for the release.
 
 Kalman arithmetic
 -----------------
+
+Each engine runs two decoupled two-state filters with one update per layer.
+Both views use the same update, on a slope ``x1`` and an intercept ``x2``
+taken at the reference radius ``r_ref``, the radius of the fit's innermost
+stub. A stub at radius ``r`` measures ``m = x2 + (r - r_ref) x1``, which in
+the integer units below reads ``16 m = x2 + (r - r_ref) x1 / 2^16``:
+
+- r-phi: ``m`` is the stub phi and ``x1 = -K (q/pT) / 2^12``, with q/pT in
+  1/4096 column and ``K`` from the ``KF_KR`` register. The bend
+  ``k r (q/pT)`` of ``phi = phi0 - k r (q/pT)`` is then ``r x1`` to within
+  a constant, so both views have the plain radius as their slope.
+- r-z: ``m`` is the stub z and ``x1`` is cot(theta).
+
+We chose the intercept at ``r_ref`` because with the intercept at ``r = 0``
+the covariance after the first stub has entries of the size of the seed
+errors while the measured combination is known to the stub resolution, and
+no 18-bit arithmetic keeps that difference. Scattering enters as extra
+measurement variance: the scattering table value of the stub's layer and the
+job's column is added to ``VAR_PHI`` or ``VAR_Z``. The covariance is updated
+in the form
+
+.. code-block:: text
+
+   P' = (V P + D g g^T) / S,   D' = V D / S,   g = (1, -(r - r_ref) / 2^16)
+
+where ``D`` is the determinant of ``P``, carried along as its own state. This
+is the usual ``P - P h h^T P / S`` rewritten as a sum of two positive
+semidefinite terms, so nothing cancels and small rounding margins keep every
+update positive semidefinite.
+
+Formats
+~~~~~~~
+
+All integers are two's complement unless marked unsigned. ``round(x, n)`` of
+the Arithmetic section is extended to ``n <= 0`` as ``x * 2^-n``, and
+``x >>> n`` for ``n < 0`` is ``x * 2^-n``. ``sat_w(x)`` clamps ``x`` to
+``[-2^(w-1), 2^(w-1) - 1]``. The widths are the ``KALMAN FORMATS``
+localparams of ``rtl/mtf_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Quantity
+     - Width
+     - Unit
+   * - ``x1`` r-phi
+     - 24
+     - ``-K (q/pT) / 2^12``, q/pT in 1/4096 column
+   * - ``x1`` r-z
+     - 24
+     - cot(theta), LSB 2^-19
+   * - ``x2``
+     - 24
+     - 1/16 phi LSB or 1/16 z LSB, at ``r_ref``
+   * - ``P11``, ``P22``
+     - 32 unsigned
+     - ``x1^2`` and ``x2^2``
+   * - ``Q12``
+     - 32 unsigned
+     - ``-P12``, in ``x1 x2``. The off-diagonal is never positive.
+   * - ``D``
+     - 17 + 8
+     - float: unsigned mantissa and signed exponent (below)
+   * - ``chi2``
+     - 16 unsigned
+     - LSB 2^-8, saturating at ``2^16 - 1``
+   * - ``m``
+     - 20 or 16
+     - stub phi or z, phi LSB or z LSB
+   * - ``r_ref``, ``r``
+     - 16 unsigned
+     - r LSB
+   * - ``res``
+     - 26
+     - ``x2``
+   * - ``v1``, ``v2``
+     - 34
+     - ``x1 x2`` and ``x2^2``
+   * - ``V``
+     - 28 unsigned
+     - ``x2^2``
+   * - ``S``
+     - 34 unsigned
+     - ``x2^2``
+   * - ``y``
+     - 17 unsigned
+     - reciprocal mantissa, ``1/S = y * 2^-(L+17)``
+   * - mantissas ``M``
+     - 18
+     - ``2^16 <= |M| < 2^17`` or zero
+   * - gain products ``g``
+     - 18
+     - ``2^15 <= |g| <= 2^17 - 2`` or zero
+
+``norm(X)`` splits an integer into a mantissa and an exponent. For ``X = 0``
+it gives ``(0, 0)``. Otherwise ``k = bitlen(|X|) - 17`` and
+``M = sign(X) * (|X| >>> k)``, truncated toward zero, so that
+``X ~ M * 2^k``. A float ``N`` is a pair ``(f(N), e(N))`` with value
+``f(N) * 2^e(N)``, the mantissa ``f(N)`` zero or in ``[2^16, 2^17)``. Three
+float operations are used:
+
+- ``fl(X)`` of an unsigned integer is ``norm(X)``.
+- ``(f, e) * b`` for an unsigned integer ``b``: ``(f', k) = norm(f * b)``
+  gives ``(f', e + k)``. Multiplying by ``2^n`` adds ``n`` to ``e``.
+- ``(f, e) (+) (g, h)``: a zero operand gives the other one. Otherwise, with
+  ``e >= h`` (swap if not), ``(f', k) = norm(f + (g >>> (e - h)))`` gives
+  ``(f', e + k)``.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Format
+   * - ``KF_KR``
+     - Unsigned. Bend ``k r (q/pT)`` in 2^-32 phi LSB per r LSB, for q/pT
+       of 1/4096 column, which is the scale of ``HT_KR``. The engine uses
+       ``K = max(KF_KR, 4096)``.
+   * - ``VAR_PHI[l]``, ``MS[l][c][0]``
+     - Unsigned, phi LSB squared
+   * - ``VAR_Z[l]``, ``MS[l][c][1]``
+     - Unsigned, 8 z LSB squared (1/32 mm^2)
+
+The variance of a stub on layer ``l`` in view ``v`` of a job with column
+``c`` is ``V = Vr * 2^s`` with ``Vr = max(VAR + MS[l][c][v], 1)`` and
+``s = 8`` for r-phi, ``s = 11`` for r-z.
+
+Seed
+~~~~
+
+Before the first stub the state of a fit is set from the job, with ``c`` and
+``b`` its column and bin and ``r_ref`` the radius of its innermost stub::
+
+   r-phi:  x1 = round((31 - 2c) * K, 1)
+           x2 = 65536 (b - 32) + 32768 + round(r_ref * x1, 16)
+   r-z:    x1 = 128 * COT_job
+           x2 = 16 * Z0_job + round(r_ref * x1, 16)
+   both:   P11 = P22 = 2^31, Q12 = 0, D = (2^16, 46), chi2 = 0
+
+The seed is the centre of the Hough cell (and the rz_filter line) moved to
+``r_ref``. Its variances, 0.64 column in q/pT and 0.71 bin in phi for the toy
+detector, 0.088 in cot(theta) and 181 mm in z, are loose enough that the
+fit takes almost nothing from them.
+
+Update
+~~~~~~
+
+A layer with a stub (``r``, and ``m`` its phi or z) updates each view in
+this order::
+
+   a   = max(r - r_ref, 0)
+   A1  = round(a * P11, 16)        A2 = round(a * Q12, 16)        B = round(a * x1, 16)
+   v1  = A1 - Q12                  v2 = P22 - A2                  res = 16 m - x2 - B
+   C   = round(a * A1, 16)
+   S   = C - 2 A2 + P22 + V
+   (y, L) = recip(S)
+
+   (M1, k1) = norm(v1)   (M2, k2) = norm(v2)   (Mr, kr) = norm(res)
+   g1 = round(M1 * Mr, 17)   g2 = round(M2 * Mr, 17)   g3 = round(Mr * Mr, 17)
+   x1'   = sat_24(x1 + round(g1 * y, L - k1 - kr))
+   x2'   = sat_24(x2 + round(g2 * y, L - k2 - kr))
+   chi2' = min(chi2 + round(g3 * y, L - 2 kr - 8), 2^16 - 1)
+
+   E1  = D * a * 2^-16             E2 = E1 * a * 2^-16
+   N11 = fl(P11) * Vr * 2^s (+) D
+   N12 = fl(Q12) * Vr * 2^s (+) E1
+   N22 = fl(P22) * Vr * 2^s (+) E2
+   W   = D * Vr * 2^s
+   q_ij = (f(N_ij) * y) >>> (L + 17 - e(N_ij))
+   P11' = q_11 + (q_11 >>> 13) + 2
+   P22' = q_22 + (q_22 >>> 13) + 2
+   Q12' = max(q_12 - (q_12 >>> 13) - 1, 0)
+   D'   = W * y * 2^-(L+17)
+
+``a`` is clamped at zero so that the off-diagonal keeps its sign. It never
+clamps with stubs ordered by radius. The quantities ``v1`` and ``v2`` are
+``P h`` and ``S`` is ``h^T P h + V``, with ``h = (a / 2^16, 1)``. The state
+moves by ``v res / S`` and the chi-square by ``res^2 / S``.
+
+The truncations in ``N`` and the reciprocal together stay below
+``2^-13.7`` of the exact ``N / S`` (relative). The margins therefore leave
+``P11'`` and ``P22'`` at or above the exact ``(V P + D g g^T) / S`` and
+``Q12'`` at or below it, for the computed ``S`` and ``D``. That matrix is
+positive semidefinite for any ``S > 0`` and ``D >= 0``, so after every update
+``P11 >= 2``, ``P22 >= 2``, ``Q12 >= 0`` and ``P11 P22 >= Q12^2``. ``P11``,
+``P22`` and ``Q12`` stay below ``2^32`` without saturation, and
+``S >= V - 3 > 0`` because ``P`` is positive semidefinite.
+
+``D`` is carried from update to update and never recomputed from ``P``,
+because ``P11 P22 - Q12^2`` cancels badly when slope and intercept are
+strongly correlated.
+The margins make the stored ``P`` slightly larger than the one ``D``
+describes, so the covariance drifts low by up to about 0.5 % over six
+updates against the exact filter, which moves the state by about 1 % of its
+error.
+
+Reciprocal
+~~~~~~~~~~
+
+``recip(S)`` for ``S >= 1`` gives ``1/S ~ y * 2^-(L+17)``::
+
+   L  = bitlen(S) - 1
+   s  = S >>> (L - 16)                          (2^16 <= s < 2^17)
+   y0 = RECIP_TABLE[s[15:8]]
+   t  = s * y0
+   d  = (t - 2^33) >>> 8                        (bits [25:8] of t, signed)
+   y  = min((2^25 y0 + 2^24 - y0 * d) >>> 25, 2^17 - 1)
+
+``RECIP_TABLE[i] = round(2^33 / (65664 + 256 i))`` (half up) holds 256
+unsigned 17-bit entries from 130816 down to 65600. The table is within
+``2^-9`` of ``2^33 / s``, so ``|t - 2^33| < 2^25`` and ``d`` fits in 18
+bits. The Newton step ``y = y0 (2 - s y0 / 2^33)`` leaves an error below
+``2^-15`` relative, most of it from truncating ``S`` to 17 bits.
+
+Track fields
+~~~~~~~~~~~~
+
+After round 5 the state is converted to the track beat, with
+``(yK, LK) = recip(K)``::
+
+   QPT       = sat_17(round(x1_rphi * (-yK), LK + 6))
+   PHI0      = sat_18(round(x2_rphi - round(r_ref * x1_rphi, 16), 4))
+   COT       = sat_14(round(x1_rz, 7))
+   Z0        = sat_14(round(x2_rz - round(r_ref * x1_rz, 16), 4))
+   CHI2_RPHI = min(round(chi2_rphi, 5), 255)
+   CHI2_RZ   = min(round(chi2_rz, 5), 255)
+
+The track's ``SAT`` bit is set when ``x1`` or ``x2`` of either view
+saturated in any update, or when ``QPT``, ``PHI0``, ``COT`` or ``Z0``
+saturated. A chi-square field at 255 is a large chi-square, not a numeric
+failure, and does not set ``SAT``. ``LAYER_MASK``, ``STUB_REF`` and
+``FIT_ID`` come from the job.
+
+Pipeline
+~~~~~~~~
+
+Every step above is one 18 x 18 multiply, one add of at most 36 bits (a
+rounding constant folded in), a normalization (leading-zero count and shift)
+or a table read. A product of an 18-bit operand with a 33- to 35-bit
+operand, rounded at ``n >= 18`` bits, is exact from two partial products
+split at bit 17, summed with the rounding constant in the next stage. The
+stub terms ``a``, ``Vr`` and the stub measurement do not depend on the state
+and are prepared before the round. In the first update of a fit ``a`` is
+zero, and the multiplier of ``a * x1`` forms ``round(r_ref * x1, 16)`` for
+the seed ``x2`` instead. One schedule that fits the 16-slot ring, with both
+views side by side:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - ``a * P11``, ``a * Q12``, ``a * x1`` partial products, ``fl`` of
+       ``P11``, ``Q12``, ``P22``, ``f(D) * a``, ``f(D) * Vr``, ``16 m - x2``,
+       ``P22 + V``
+   * - 2
+     - ``A1``, ``A2``, ``B``, the three ``fl(P) * Vr`` products, ``norm`` of
+       ``E1`` and ``W``
+   * - 3
+     - ``v1``, ``v2``, ``res``, ``a * A1`` partial products, ``norm`` of the
+       ``fl(P) * Vr`` products, ``f(E1) * a``
+   * - 4
+     - ``C``, ``P22 + V - 2 A2``, ``norm`` of ``v1``, ``v2``, ``res`` and
+       ``E2``, align ``N11``
+   * - 5
+     - ``S``, mantissa products ``M1 Mr``, ``M2 Mr``, ``Mr Mr``, add ``N11``,
+       align ``N12``, ``N22``
+   * - 6
+     - ``norm(S)``, round ``g1``, ``g2``, ``g3``, ``norm(N11)``, add
+       ``N12``, ``N22``
+   * - 7
+     - table read, ``norm`` of ``N12``, ``N22``
+   * - 8 to 10
+     - Newton step (``t``, ``y0 * d``, ``y``)
+   * - 11
+     - ``g * y`` and ``f(N) * y``, ``f(W) * y``
+   * - 12
+     - shifts by the ``L``-dependent amounts, ``norm`` of ``f(W) * y``
+   * - 13
+     - ``x1'``, ``x2'``, ``chi2'`` with saturation, ``P'``, ``Q12'``, ``D'``
+   * - 14 to 16
+     - after the last round only: ``r_ref * x1`` and ``x1 * (-yK)``
+       partial products, their sums, rounding and saturation to the beat
+
+Error budget
+~~~~~~~~~~~~
+
+We measured the errors on toy muons against a float64 fit of the same
+model on the same stubs. Resolutions are those of the toy detector above
+30 GeV/c, where they are smallest. Errors are RMS, in LSB of the beat field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Source
+     - ``QPT``
+     - ``PHI0``
+     - ``COT``
+     - ``Z0``
+   * - Kalman arithmetic (state rounding, 17-bit gains, covariance margins)
+     - 0.06
+     - 0.07
+     - 0.013
+     - 0.04
+   * - Beat field rounding
+     - 0.29
+     - 0.29
+     - 0.29
+     - 0.29
+   * - Stub phi rounding in stub_fmt (outside the fit)
+     - 0.46
+     - 0.32
+     - 0
+     - 0
+   * - Resolution above 30 GeV/c
+     - 27
+     - 21
+     - 17
+     - 22
+
+The covariance margins of ``2^-13`` per update and the chi-square LSB of
+``2^-8`` change the chi-square by less than 1 %.

@@ -205,6 +205,11 @@ never moves the output timing.
   header arrives releases no event, and nothing is sent for that slot.
 - After 4 consecutive slots with no header in their windows, the timer
   unlocks again, and the next header relocks it.
+- ``CTRL.RELOCK`` or a cleared ``CTRL.EN`` inside a window unlocks the timer
+  at the end of that window, after its release, and an event once released
+  always completes. After an unlock, a header can lock the timer only when
+  the stub window of the last released event has ended (after ``S + 35``), so
+  that slot starts stay at least 36 cycles apart. An earlier header is late.
 
 Lanes may be skewed against each other by up to 8 cycles in any order, as long
 as the first header after locking belongs to the earliest lane or lies within
@@ -325,7 +330,7 @@ last track of an event leaves by ``S + D_OUT + 24``.
      - More than 24 tracks passed selection
    * - ``[86]``
      - ``SAT``
-     - A selected track has its saturation flag set
+     - A track counted in ``N_TRACKS`` has its saturation flag set
    * - ``[90:87]``
      - ``TAG``
      - Event sequence number, modulo 16, counted from reset
@@ -421,14 +426,19 @@ Back-pressure
 ~~~~~~~~~~~~~
 
 The output never stalls the input. When ``tready`` is low the beat on the port
-is held. When an event's frame becomes due (cycle ``S + D_OUT``) while the
-previous frame is still open, the previous frame's unsent tracks are dropped
-and its trailer, with ``TRUNC`` set and the counts of sent and cut tracks,
-follows its last accepted beat. The due frame's header follows that trailer,
-and its tracks follow until the next frame becomes due. At most 16 events can
-wait for their header. An event that becomes due while 16 are waiting is
-dropped whole: it sends no beat, and it is counted in the next header's
-``DROPPED`` field, in ``EVT_DROP_CNT`` and in ``STATUS.EVT_DROP``.
+is held. When an event becomes due (cycle ``S + D_OUT``) while the previous
+frame is still open, the previous frame presents no further track from that
+cycle on. A track already on the port is held and sent, and the trailer
+follows it with the counts of sent and cut tracks. ``TRUNC`` is set exactly
+when ``N_CUT`` is not zero. The due frame's header follows that trailer, and
+its tracks follow until the next event becomes due.
+
+The output holds the record of an event from cycle ``S + 46``, when its stub
+counts are final, until its trailer is presented, and it holds at most 16.
+An event that reaches its ``S + 46`` while 16 are held is dropped whole: it
+sends no beat, and it is counted in the ``DROPPED`` field of the next frame's
+header, in ``EVT_DROP_CNT`` and in ``STATUS.EVT_DROP``. A dropped event still
+becomes due at its ``S + D_OUT`` and ends an open frame there like any other.
 
 A testbench therefore checks a truncated frame against the model's expected
 frame as follows: the header matches, the ``N_SENT`` tracks sent are the first
@@ -716,7 +726,9 @@ Writes to words 0 and 1 go to staging registers. A write to word 2 commits
 three words in order. A read of any word reads the entry from the table. The
 commit and the read each wait for a cycle in which the entry's bank has no
 lookup; ``pready`` stays low until then. Such a cycle comes at least once every
-36 cycles, so a table access never waits longer than 36 cycles.
+36 cycles while the lane that owns the bank sends no stub after its trailer
+deadline, so a table access then never waits longer than 36 cycles. A lane
+that breaks its deadline can stretch the wait to 72 cycles.
 
 Units
 ~~~~~
@@ -775,7 +787,7 @@ After a datapath reset every lane discards beats until its next header, the
 slot timer is unlocked, and the event tag restarts at 0. No event released
 before the reset produces any more output. If the output had sent a header
 and its frame had not ended when the reset came, the first beat after reset
-is an abort trailer (``ABORT`` set, ``tlast`` set, counts, ``EVENT_ID`` and
-``TAG`` zero), so that the receiver's packet is closed before the next header.
+is an abort trailer (``ABORT`` and ``tlast`` set, and the counts, ``EVENT_ID``
+and ``TAG`` zero), so that the receiver's packet is closed before the next header.
 This open-frame state is cleared only by a trailer transfer or by both resets
 being low in the same cycle, so power-up never sends an abort trailer.

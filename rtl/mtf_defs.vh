@@ -130,6 +130,34 @@ localparam integer QPT_W = 18;             // KF q/pT, LSB = column / 4096
 localparam integer COT_W = 16;             // cot(theta), LSB = 2^-12
 localparam integer CHI2_W = 8;             // per view, LSB = 1/8, saturating
 
+// KALMAN FORMATS
+localparam integer VAR_W = 16;             // VAR_PHI, VAR_Z registers
+localparam integer KF_X_W = 24;            // state x1, x2
+localparam integer KF_X_FRAC = 4;          // x2 bits below the phi or z LSB
+localparam integer KF_COT_FRAC = 7;        // r-z x1 bits below the COT LSB
+localparam integer KF_A_SHIFT = 16;        // slope (r - r_ref) / 2^16
+localparam integer KF_P_W = 32;            // P11, Q12, P22, unsigned
+localparam integer KF_P0_LOG2 = 31;        // seed P11 = P22 = 2^31
+localparam integer KF_D0_EXP = 46;         // seed D = 2^16 * 2^46
+localparam integer KF_MANT_W = 18;         // signed, 2^16 <= |M| < 2^17
+localparam integer KF_FMANT_W = 17;        // float mantissa, unsigned
+localparam integer KF_EXP_W = 8;           // float exponent, signed
+localparam integer KF_V_W = 28;
+localparam integer KF_S_W = 34;
+localparam integer KF_RES_W = 26;
+localparam integer KF_PH_W = 34;           // v1 = (P h)_1, v2 = (P h)_2
+localparam integer KF_RECIP_W = 17;        // y, 1/S = y * 2^-(L+17)
+localparam integer KF_RECIP_INDEX_W = 8;
+localparam integer KF_RECIP_ONE = 33;      // y0 ~ 2^33 / s
+localparam integer KF_NEWTON_SHIFT = 25;
+localparam integer KF_VAR_SHIFT_RPHI = 8;
+localparam integer KF_VAR_SHIFT_RZ = 11;
+localparam integer KF_PROD_SHIFT = 17;     // gain mantissa products
+localparam integer KF_CHI2_W = 16;         // LSB 2^-8, saturating
+localparam integer KF_CHI2_FRAC = 8;
+localparam integer KF_MARGIN_SHIFT = 13;   // covariance margin 2^-13
+localparam integer KF_KR_MIN = 4096;
+
 // OUTPUT BEAT (128 bits, tuser gives the beat type)
 localparam integer OUT_DATA_W = 128;
 localparam integer OUT_USER_W = 2;
@@ -152,6 +180,50 @@ localparam integer TRK_REF_LSB = 85;       // 6 x {lane select, slot}
 localparam integer TRK_REF_W = 6;
 localparam integer TRK_FIT_ID_LSB = 121;
 localparam integer TRK_SAT_BIT = 127;
+// header beat
+localparam integer OHDR_EVENT_LSB = 0;
+localparam integer OHDR_BUNCH_LSB = 24;
+localparam integer OHDR_STATUS_LSB = 36;   // lane i at + 3 i
+localparam integer OHDR_NTRACKS_LSB = 72;
+localparam integer OHDR_NCAND_LSB = 77;
+localparam integer OHDR_CAND_OVF_BIT = 82;
+localparam integer OHDR_LIST_FULL_BIT = 83;
+localparam integer OHDR_FIT_DROP_BIT = 84;
+localparam integer OHDR_TRACK_OVF_BIT = 85;
+localparam integer OHDR_SAT_BIT = 86;
+localparam integer OHDR_TAG_LSB = 87;
+localparam integer OHDR_DROPPED_LSB = 91;
+localparam integer OHDR_NSTUBS_LSB = 99;
+localparam integer OHDR_NDROP_LSB = 108;
+localparam integer OHDR_NOVL_LSB = 116;
+// trailer beat
+localparam integer OTRL_NSENT_LSB = 0;
+localparam integer OTRL_NCUT_LSB = 5;
+localparam integer OTRL_TRUNC_BIT = 10;
+localparam integer OTRL_ABORT_BIT = 11;
+localparam integer OTRL_EVENT_LSB = 12;
+localparam integer OTRL_TAG_LSB = 36;
+
+// KALMAN ENGINE STATE (per view; the x part enters the update KF_X_LATE cycles after P)
+localparam integer KF_VR_W = VAR_W + 1;    // max(VAR + MS, 1)
+localparam integer KF_PS_P11_LSB = 0;
+localparam integer KF_PS_Q12_LSB = KF_P_W;
+localparam integer KF_PS_P22_LSB = 2 * KF_P_W;
+localparam integer KF_PS_DF_LSB = 3 * KF_P_W;
+localparam integer KF_PS_DE_LSB = KF_PS_DF_LSB + KF_FMANT_W;
+localparam integer KF_PS_W = KF_PS_DE_LSB + KF_EXP_W;
+localparam integer KF_XS_X1_LSB = 0;
+localparam integer KF_XS_X2_LSB = KF_X_W;
+localparam integer KF_XS_CHI2_LSB = 2 * KF_X_W;
+localparam integer KF_XS_W = KF_XS_CHI2_LSB + KF_CHI2_W;
+localparam integer KF_X_LATE = 4;
+localparam integer KF_UPD_LAT = 13;        // update input to output registers
+localparam integer KF_SEED_LAT = 4;        // seed x part, start to its registers
+// prepared job: {hit, Vr z, Vr phi, phi, z} for round 0, a in front for later rounds
+localparam integer KF_OP0_W = 1 + 2 * KF_VR_W + PHI_W + Z_W;
+localparam integer KF_OP_W = KF_OP0_W + R_W;
+localparam integer KF_ROW_W = (N_LAYER > 1) ? (N_LAYER - 1) * KF_OP_W : 1;
+localparam integer KF_META_W = TAG_W + FIT_ID_W + N_LAYER + N_LAYER * TRK_REF_W + R_W;
 
 // CANDIDATE RECORD (ht_readout -> stub_collect)
 localparam integer WIN_W = PHI_W + 5;      // phi window edge, 1/16 phi LSB
@@ -194,8 +266,10 @@ localparam integer JB_STUB_LSB = JB_MASK_LSB + N_LAYER;    // layer l at + l * L
 localparam integer SLOT_START = 9;         // S = lock cycle + 36 k + 9
 localparam integer T_TRAILER_LAST = 34;    // trailer deadline at the port, after S
 localparam integer L_IN = 8;               // port slot start to S_F
+localparam integer L_FMT = 4;              // stub_fmt latency, raw stub to formatted stub
 localparam integer T_STUB_CLOSE = 35;      // last formatted stub cycle
-localparam integer T_CLOSE = 30;           // stub_buf commit, good mask, record
+localparam integer T_CLOSE = 30;           // lane status final, good mask
+localparam integer T_RECORD = T_STUB_CLOSE + 3;  // stub counts committed, record to out
 localparam integer T_CAND_READY = 72;      // ranked store handed to collect
 localparam integer T_REPLAY = 73;          // replay of slot 0
 localparam integer T_LIST_DONE = 108;      // first candidate streamed to rz
@@ -213,7 +287,6 @@ localparam integer CNT8_W = 8;             // saturating per-event counts
 localparam integer RES_W = OUT_DATA_W;     // fitted track = output track beat
 localparam integer MS_ENTRY_W = 16;
 localparam integer N_MS = N_LAYER * N_COL * 2;  // layer, column, view
-localparam integer VAR_W = 16;
 localparam integer WIN16_W = 16;           // Z_WIN, Z0_WIN, COT_WIN, margin
 localparam integer N_PAIR = N_LAYER * (N_LAYER - 1) / 2;
 localparam integer INV_DR_W = 18;
