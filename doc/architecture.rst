@@ -195,8 +195,8 @@ With the geometry entry of the stub's module::
 
 ``l`` is the lane's layer. The overlap flag is set when either ``OVERLAP`` bit
 of the entry is set. The formatted stub holds ``col_lo`` and ``col_hi``
-clamped to 0 to 31, so they carry no meaning when ``win_valid`` is clear. The toy detector chooses tables for which phi and z never
-wrap.
+clamped to 0 to 31, so they carry no meaning when ``win_valid`` is clear. The
+toy detector chooses tables for which phi and z never wrap.
 
 Hough transform
 ~~~~~~~~~~~~~~~

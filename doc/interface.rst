@@ -205,11 +205,11 @@ never moves the output timing.
   header arrives releases no event, and nothing is sent for that slot.
 - After 4 consecutive slots with no header in their windows, the timer
   unlocks again, and the next header relocks it.
-- ``CTRL.RELOCK`` or a cleared ``CTRL.EN`` inside a window unlocks the timer
-  at the end of that window, after its release, and an event once released
-  always completes. After an unlock, a header can lock the timer only when
-  the stub window of the last released event has ended (after ``S + 35``), so
-  that slot starts stay at least 36 cycles apart. An earlier header is late.
+- ``CTRL.RELOCK`` or a cleared ``CTRL.EN`` unlocks the timer at once, or at
+  the end of the open window after its release, and an event once released
+  always completes. After an unlock, a header can lock the timer only from
+  cycle ``S + 37`` of the last released event on, so that slot starts stay at
+  least 36 cycles apart. An earlier header is late.
 
 Lanes may be skewed against each other by up to 8 cycles in any order, as long
 as the first header after locking belongs to the earliest lane or lies within
