@@ -51,3 +51,354 @@ lanes never stall, and the model takes the same cycles as arrival cycles.
 
 Expected and received beats use the same format, one beat per line:
 ``H``, ``K`` or ``R`` (header, track, trailer) and 32 hex digits.
+
+Testbench
+---------
+
+The top-level testbench (``dv/tb/tb_top.sv``) drives ``mtf_top`` from one
+stimulus file and checks every output beat against the model's expected
+file. Verilator builds it from ``dv/tb/tb_top.f``, which reads the RTL list
+``rtl/mtf_top.f`` and the bound checkers (``dv/checkers/checkers.f``) first.
+Each run is one case, chosen with ``+case=<name>``.
+The stimulus is given with ``+stim=X.hex``, and the other files follow from
+its name unless a plusarg names them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Plusarg
+     - Default
+     - Contents
+   * - ``+exp``
+     - ``X.exp``
+     - Expected beats from ``model/mtf_model.py``
+   * - ``+out``
+     - ``X_tracks.out``
+     - Received beats, written by the bench
+   * - ``+stim2``, ``+exp2``
+     - ``X_post.hex``, ``X_post.exp``
+     - Events after a reset in mid-traffic, run through the model on their own
+   * - ``+seed``
+     - 1
+     - Seed of the random ``tready`` pattern
+   * - ``+apb_gap``
+     - 0
+     - Idle cycles between APB transfers. At 0 every transfer's setup phase
+       follows the previous access phase with ``psel`` held high
+   * - ``+trace``
+     - off
+     - Prints every lane header and trailer accepted and every output beat
+       with its cycles
+   * - ``+watchdog``
+     - from the stimulus size
+     - Cycle limit of the run
+
+The bench is made of plain SystemVerilog modules and classes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - File
+     - Role
+   * - ``mtf_lane_bfm.sv``
+     - One per lane. It presents each beat from its scheduled cycle and holds
+       it until it is accepted, so a beat never counts as sent while
+       ``tready`` is low. It logs the cycle of every header and trailer sent.
+   * - ``mtf_apb_bfm.sv``
+     - APB4 master. Write and read tasks check ``pslverr`` against the
+       expected answer and the wait states (none on registers, at most 36 on
+       the tables).
+   * - ``mtf_out_bfm.sv``
+     - Output sink. ``tready`` is high, random with short stalls from a fixed
+       seed, or held low by the case. It records every beat with the cycle it
+       appeared and the cycle it was accepted, writes the received beats file
+       and asserts the AXI4-Stream rules, including no gap inside a frame.
+   * - ``mtf_scoreboard.sv``
+     - Compares frames with the expected file and keeps the expected counter
+       ranges and ``STATUS`` bits.
+   * - ``tb_pkg.sv``
+     - Register map, output field positions, file parsing, and a slot timer
+       that follows the lane transfers.
+
+A case runs as follows. Both resets are held low for 8 cycles while every
+flop starts from a random value (``+verilator+rand+reset+2`` from the
+Makefile). The ``C`` lines are written through APB, and every write is
+checked for ``pslverr`` against the register map. The first slot begins 4
+cycles after the last write, and slot ``k`` begins ``36 k`` cycles after it.
+Once the last event's frame is due, the bench reads back every register and
+every table word written, the counters, ``STATUS``, ``IRQ_EN`` with ``irq``,
+and ``SLOT_STATUS``. It then prints two ``SUMMARY`` lines (frames, tracks,
+truncations, drops, aborts, worst latency) and ``PASS <case>`` or
+``FAIL <case>`` exactly once. A run that reaches the watchdog limit fails.
+
+Checks
+~~~~~~
+
+- Frames arrive in order, each once, and every beat equals the model's beat.
+  A truncated frame must have the expected header, its ``N_SENT`` tracks
+  must be the first ones expected, and ``N_SENT + N_CUT`` must equal
+  ``N_TRACKS``. No track may be presented once the next event is due, the
+  trailer may not appear before then, and ``TRUNC`` must be set exactly when
+  ``N_CUT`` is not zero.
+- A dropped event must be counted in the next header's ``DROPPED``. When it
+  reached ``S + 46``, 16 records must have been held, that is 16 earlier
+  frames whose trailer had not yet been presented. An event that was sent
+  must have found fewer than 16.
+- The bench's own slot timer takes the accepted headers, locks on the first
+  one, opens the windows of plus and minus 8 cycles, unlocks after 4 empty
+  slots, on ``CTRL.RELOCK`` or when ``CTRL.EN`` is cleared, relocks no
+  earlier than ``S + 37`` of the last event, and counts late frames. Its reference IDs and
+  its number of released events must agree with the model. Each header must
+  be presented in cycle ``S + D_OUT``, or in the cycle after the previous
+  trailer if that frame ended later.
+- The latency of a track is its transfer cycle minus the cycle of the
+  event's last input trailer, leaving out trailers after ``S + 34``. It must
+  not exceed 320 cycles when ``tready`` has been high since the frame was
+  due. The worst value is printed.
+- ``m_axis_tvalid`` and ``s_axis_tready`` must be low from the third cycle
+  after a reset input is sampled low until the block leaves reset, and
+  ``s_axis_tready`` must be high whenever both reset inputs have been high
+  for four cycles. The synchronizers may assert reset at once. ``pready`` must be low
+  while ``presetn`` holds the register file in reset.
+- After a reset that cut an open frame, the first beat must be the abort
+  trailer: ``tlast`` and ``ABORT`` set, every other bit zero. No abort
+  trailer may appear otherwise, power-up included. Since its ``TRUNC`` is
+  clear, the bench does not count it as a truncated frame in ``TRUNC_CNT``
+  or ``STATUS.OUT_TRUNC``.
+- Counters must lie in the range given by the expected headers and the
+  received beats. The range is exact when no reset cut the run. It widens
+  for events that were in flight at a reset, and ``LIST_FULL_CNT`` and
+  ``FIT_DROP_CNT`` count stub matches and fit jobs, so their headers only
+  bound them from below. ``LATE_FRAME_CNT`` must equal the bench timer's
+  count.
+- Every ``STATUS`` bit that an event or a late frame caused must be set, and
+  no bit may be set without a cause. ``KF_SAT`` may also be set by a fit
+  that was not selected. ``irq`` must equal the OR of ``STATUS`` and
+  ``IRQ_EN`` two cycles after a register write.
+- Each case checks that its stimulus does what the case is about (for
+  example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
+  ``mixed_layers_stall``), so that a change of generator cannot leave a case
+  that tests nothing.
+
+Resets in mid-traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+The reset cases run a first stimulus and assert the reset while a frame of
+its second half is open. In ``reset_mid_frame`` ``tready`` is held low from
+that frame's header on, so that the frame is cut by the reset. The reset
+input is low for 6 cycles. Then a second stimulus runs with the same
+configuration, and its expected output is the model's for those events
+alone, preceded by the abort trailer when a frame was open.
+
+- ``rst_n`` alone: the registers, counters and tables must keep their
+  values, so the configuration is not written again. The first lane beat of
+  the second stimulus is presented in the first cycle with ``rst_n`` high
+  and must be accepted exactly 3 cycles later, when ``s_axis_tready`` rises.
+- ``presetn`` alone: an APB read of ``ID`` starts its setup phase in the
+  first cycle with ``presetn`` high and must complete 3 cycles later. Every
+  register must then read its reset value. Only the registers are written
+  again, so the second stimulus also checks that the geometry and scattering
+  tables kept their contents.
+
+Running
+~~~~~~~
+
+``make test CASE=<case>`` generates the case's stimulus and expected files in
+``build/tb/cases/<case>/`` with ``dv/tests/cases/<case>.sh``, builds the
+bench in ``build/top/`` and runs it. ``make test`` runs every case in
+``TOP_CASES`` (``dv/cases.mk``). For the fit accuracy of a larger sample::
+
+   python3 model/toysim.py --events 2000 --seed 11 --muons 1 --noise 300 --out build/mu.hex
+   make test CASE=fit_accuracy STIM=build/mu.hex
+
+This runs the model on ``build/mu.hex``, the bench writes
+``build/mu_tracks.out``, and ``model/compare.py build/mu.hex
+build/mu_tracks.out --double --print-misses`` scores the received tracks.
+
+Test plan
+---------
+
+Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
+checkers. In the default run every case stops at configuration on issue 2.
+The status below is from the latest run in this tree with ``+apb_gap=1``,
+which gets the configuration through, and lists the issues each case meets
+then. Apart from these issues, every frame, header time, latency, counter
+and register matched. The open issues are:
+
+1. ``s_axis_tready`` and ``pready`` rise in the second cycle after a reset
+   input is first sampled high, one cycle before the specification allows,
+   and a lane beat or APB transfer waiting there completes one cycle early.
+2. APB transfers issued back to back (``psel`` held high from an access
+   phase into the next setup phase) are lost: a write has no effect and a
+   read returns the data of the previous read.
+3. ``SLOT_STATUS`` lags the port timeline: 2 cycles after the header window
+   of the event with tag 5 closed it reads tag 3, and after ``CTRL.RELOCK``
+   outside any window it still reads ``LOCKED``.
+4. When a header follows a truncated trailer later than its due cycle, a
+   one-cycle gap comes between the header and its first track.
+5. With records held from ``S + 46``, a stall of 10 slots drops one event,
+   as the specification allows, while the case asks for no drop. The case
+   or the specification must change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Case
+     - What it checks
+     - Status
+   * - ``empty_event``
+     - Hand-written stimulus of three events without stubs: missing lanes, a
+       lane 3 cycles late, an empty slot, idle tokens. Header, trailer, tags
+       and timing
+     - Fails on 1 only
+   * - ``single_muon``
+     - One muon per event, no noise
+     - Fails on 1 only
+   * - ``multi_muon``
+     - 10 muons and 300 noise stubs per event
+     - Fails on 1 only
+   * - ``full_rate``
+     - 1,000 events of 384 stubs in consecutive slots, no drop, latency
+     - Fails on 1 only
+   * - ``fit_accuracy``
+     - 100 single-muon events, then ``model/compare.py`` on the received
+       tracks; any sample with ``STIM=``
+     - Fails on 1 only; ``model/compare.py`` passes
+   * - ``back_to_back``
+     - Events in consecutive slots with different candidates
+     - Fails on 1 only
+   * - ``mixed_layers_stall``
+     - 4-, 5- and 6-layer fits at full load with random short ``tready``
+       stalls
+     - Fails on 1 only
+   * - ``lane_id_mismatch``
+     - Wrong event ID on lane 0 and on lane 6, wrong bunch ID on lane 9
+     - Fails on 1 only
+   * - ``skew8``
+     - Two lanes skewed by 8 cycles, no late frame
+     - Fails on 1 only
+   * - ``skew9``
+     - A lane skewed by 9 cycles: late frames, lane ``MISSING``
+     - Fails on 1 only
+   * - ``crc_error``
+     - CRC errors on two lanes; the model gives the same tracks as with
+       those lanes removed
+     - Fails on 1 only
+   * - ``cand_cap``
+     - 1,000 events with 24 candidates each, no fit dropped
+     - Fails on 1 only
+   * - ``geo_banks``
+     - All 16 geometry banks owned, a stub on a foreign bank per event
+       dropped and counted
+     - Fails on 1 only
+   * - ``record_fifo_stall``
+     - ``tready`` low for 2 cycles, one slot and 8 slots: every event once,
+       in order, none dropped
+     - Fails on 1, 4 and 5
+   * - ``random_init``
+     - Two events right after power-up and configuration
+     - Fails on 1 only
+   * - ``overlap_stubs``
+     - Muons through the phi overlap of one layer
+     - Fails on 1 only
+   * - ``equal_qpt_pair``
+     - A muon pair of opposite charge with equal ``|q/pT|`` and mirrored
+       phi0. The fitted ``|QPT|`` of the two tracks differ, so the ``|QPT|``
+       tie-break of the track order is not reached
+     - Fails on 1 only
+   * - ``phi_edge``
+     - Muons within one bin of the owned phi0 range
+     - Fails on 1 only
+   * - ``qpt_edges``
+     - Tracks near q/pT zero and at the edge of the array
+     - Fails on 1 only
+   * - ``missing_lane_phase``
+     - A lane missing in one event; later headers keep ``S + D_OUT``
+     - Fails on 1 only
+   * - ``late_lane_50``
+     - A lane 50 cycles late in one event: only that lane flagged, no extra
+       event
+     - Fails on 1 only
+   * - ``reset_mid_frame``
+     - ``rst_n`` while a frame is stalled: abort trailer before the next
+       header
+     - Fails on 1 only; abort trailer and later frames match
+   * - ``reset_dp``
+     - ``rst_n`` alone in mid-traffic, lane beat in the first cycle after it
+     - Fails on 1 only; abort trailer and later frames match
+   * - ``reset_apb``
+     - ``presetn`` alone in mid-traffic, APB transfer in the first cycle
+       after it, tables kept
+     - Fails on 1 only; registers reset, tables kept
+   * - ``apb_regs``
+     - Reset values, refused accesses, reserved bits, legal ranges, readback,
+       ``CTRL.RELOCK`` in a gap of three empty slots, counters, ``STATUS``
+       write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``
+     - Fails on 1 and 3
+   * - ``long_stall``
+     - ``tready`` low for 20 slots: whole events dropped and counted
+     - Fails on 1 only
+
+Formal
+------
+
+The formal proofs run SymbiYosys on single units in the small configuration
+(``MTF_SMALL``: 2 lanes, a 4 x 8 array, 4 stubs per lane, 4 candidates and
+2 engines). Each proof has a wrapper, ``formal/<proof>_prop.sv``, that
+instantiates the unit, holds its inputs to the schedule of the architecture
+notes and states the properties as clocked one-expression assertions, with
+helper registers for the history. The unit starts from arbitrary flop values
+and is reset in the first cycle. ``make formal`` runs every
+``formal/<proof>.sby`` into ``build/formal/<proof>/`` and prints
+``PASS formal/<proof>`` only when SymbiYosys ends with ``DONE (PASS)``. An
+undecided induction, an error or the time-out of ``FORMAL_TIMEOUT`` seconds
+(1200 by default) fails the proof. The target is not yet part of the CI
+script.
+
+A ``prove`` run is a k-induction and holds for every reachable state. A
+``bmc`` run holds for the stated number of cycles after reset and says
+nothing beyond them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 18 14 14
+
+   * - Proof
+     - Properties
+     - Engine, mode, depth
+     - Result
+     - Run time
+   * - ``stub_buf_banks``
+     - ``mtf_stub_buf``. A start takes a free bank, and fill, wait, replay
+       and free never overlap on a bank; a lane RAM is never written in the
+       bank it reads. The good mask, the record and the replay leave exactly
+       once per event at ``S_F + T_CLOSE``, ``T_RECORD`` and ``T_REPLAY``
+       with the event's tag. A replayed stub equals the stored stub of its
+       lane and slot, valid bits follow the committed counts, and the record
+       counts the stubs of the good lanes.
+     - smtbmc yices, prove, k-induction depth 4
+     - PASS
+     - 22 s
+   * - ``kf_retire``
+     - ``mtf_kf`` with ``mtf_kf_update`` cut, its outputs free. The marker
+       leaves ``T_FIT_DEADLINE - T_JEV`` cycles after it came, with its tag.
+       A result leaves 96 cycles after its start. A job retires at most once
+       and on one lane, no earlier than 97 cycles after it arrived and no
+       later than 96 cycles after its deadline. A job that never retires has
+       its event's marker carry ``FIT_DROP``. A later job retires after an
+       earlier one, in the same cycle on the higher result, or after the
+       earlier one was dropped at an earlier deadline.
+     - abc bmc3, bmc, depth 160
+     - FAIL at step 100 (see below)
+     - 5 min
+   * - ``ht_readout_once``
+     - ``mtf_ht``. One candidate set per event at ``S_F + T_CAND_READY``,
+       with the event's tag, in order. The count is at most ``N_CAND`` and
+       overflow comes only with a full set. No cell (column, bin) appears
+       twice in a set.
+     - abc bmc3, bmc, depth 112
+     - PASS
+     - 2 min

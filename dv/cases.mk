@@ -1,0 +1,74 @@
+# TOP-LEVEL CASES
+# dv/tests/cases/<case>.sh <dir> writes the case's stimulus and the model's
+# expected beats to <dir>/stim.hex and <dir>/stim.exp, and a reset case also
+# writes stim_post.hex and stim_post.exp for the events after its reset.
+TOP_CASES += empty_event
+TOP_CASES += single_muon
+TOP_CASES += multi_muon
+TOP_CASES += full_rate
+TOP_CASES += fit_accuracy
+TOP_CASES += back_to_back
+TOP_CASES += mixed_layers_stall
+TOP_CASES += lane_id_mismatch
+TOP_CASES += skew8
+TOP_CASES += skew9
+TOP_CASES += crc_error
+TOP_CASES += cand_cap
+TOP_CASES += geo_banks
+TOP_CASES += record_fifo_stall
+TOP_CASES += random_init
+TOP_CASES += overlap_stubs
+TOP_CASES += equal_qpt_pair
+TOP_CASES += phi_edge
+TOP_CASES += qpt_edges
+TOP_CASES += missing_lane_phase
+TOP_CASES += late_lane_50
+TOP_CASES += reset_mid_frame
+TOP_CASES += reset_dp
+TOP_CASES += reset_apb
+TOP_CASES += apb_regs
+TOP_CASES += apb_back_to_back
+TOP_CASES += long_stall
+
+CASE_DIR := build/tb/cases
+CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
+
+# Cases of 1,000 events run longer than the default limit.
+top/full_rate top/cand_cap: RUN_TIMEOUT := 1800
+
+define generated_case
+STIM.$(1) := $(CASE_DIR)/$(1)/stim.hex
+top/$(1): $(CASE_DIR)/$(1)/gen.ok
+endef
+$(foreach case,$(filter-out fit_accuracy,$(TOP_CASES)),$(eval $(call generated_case,$(case))))
+
+$(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
+	@mkdir -p $(@D); rm -f $@; \
+	if bash dv/tests/cases/$*.sh $(@D) > $(@D)/gen.log 2>&1; then touch $@; \
+	else echo "FAIL top/$* (stimulus generation, see $(@D)/gen.log)"; \
+	  tail -n 3 $(@D)/gen.log | sed 's/^/  /'; exit 1; fi
+
+# FIT ACCURACY
+# "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that
+# stimulus, writes build/mu_tracks.out and scores it with model/compare.py.
+# Without STIM it uses a small generated sample.
+FIT_STIM := $(or $(and $(filter fit_accuracy,$(CASE)),$(STIM)),$(CASE_DIR)/fit_accuracy/stim.hex)
+FIT_BASE := $(basename $(FIT_STIM))
+
+ifeq ($(FIT_STIM),$(CASE_DIR)/fit_accuracy/stim.hex)
+FIT_INPUT := $(CASE_DIR)/fit_accuracy/gen.ok
+else
+FIT_INPUT := $(FIT_BASE).exp
+$(FIT_BASE).exp: $(FIT_STIM) $(CASE_INPUTS)
+	@if ! $(PYTHON) model/mtf_model.py $< --out $@ > $(FIT_BASE)_model.log 2>&1; then \
+	  echo "FAIL top/fit_accuracy (model on $<, see $(FIT_BASE)_model.log)"; rm -f $@; exit 1; fi
+endif
+
+top/fit_accuracy: top-build $(FIT_INPUT)
+	@if [ ! -f build/top/build.ok ]; then echo "FAIL top/fit_accuracy (tb_top build failed)"; exit 1; fi; \
+	verdict=$$($(call run_bench,top/fit_accuracy,build/top/fit_accuracy.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=fit_accuracy +stim=$(FIT_STIM))); \
+	case "$$verdict" in PASS*) ;; *) echo "$$verdict"; exit 1 ;; esac; \
+	log=build/top/fit_accuracy_compare.log; \
+	if $(PYTHON) model/compare.py $(FIT_STIM) $(FIT_BASE)_tracks.out --double --print-misses > $$log 2>&1; \
+	then echo "PASS top/fit_accuracy"; \
+	else echo "FAIL top/fit_accuracy (model/compare.py, see $$log)"; tail -n 5 $$log | sed 's/^/  /'; exit 1; fi

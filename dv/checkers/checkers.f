@@ -1,0 +1,13 @@
++incdir+rtl
+dv/checkers/mtf_stub_collect_chk.sv
+dv/checkers/mtf_rz_filter_chk.sv
+dv/checkers/mtf_ht_chk.sv
+dv/checkers/mtf_track_sel_chk.sv
+dv/checkers/mtf_out_chk.sv
+dv/checkers/mtf_regs_chk.sv
+dv/checkers/mtf_kf_chk.sv
+dv/checkers/mtf_kf_cov_chk.sv
+dv/checkers/mtf_link_rx_chk.sv
+dv/checkers/mtf_stub_fmt_chk.sv
+dv/checkers/mtf_stub_buf_chk.sv
+dv/checkers/mtf_formal_props.sv

@@ -1,0 +1,498 @@
+// Output scoreboard for mtf_top: beats against the model, framing, timing and counters.
+
+package mtf_scoreboard_pkg;
+
+  import tb_pkg::*;
+
+  localparam longint unsigned UNBOUNDED = 64'd1 << 40;
+  localparam int unsigned CNT8_MAX = (1 << CNT8_W) - 1;
+
+  class mtf_scoreboard;
+    slot_timer timer;
+
+    // EXPECTED FRAMES OF THE CURRENT PHASE
+    out_frame expected[$];
+    int next;  // first expected frame neither received nor dropped
+    longint unsigned header_first[$];  // per expected frame, 0 if not sent
+    longint unsigned trailer_first[$];
+    longint unsigned trailer_cycle[$];
+
+    // RECEIVED FRAME
+    bit frame_open;
+    int open_index;
+    int tracks_sent;
+    bit any_trailer;
+    longint unsigned last_trailer;  // transfer cycle of the latest trailer
+    bit abort_pending;
+
+    // FIGURES
+    int frames_received;
+    int tracks_received;
+    int frames_truncated;
+    int frames_dropped;
+    int aborts;
+    int timing_checks;
+    int worst_latency;
+    int worst_stalled_latency;
+    bit latency_seen;
+
+    // EXPECTED REGISTER VALUES SINCE THE LAST REGISTER RESET
+    longint unsigned count_min[int unsigned];
+    longint unsigned count_max[int unsigned];
+    logic [31:0] status_must;  // bits that must be set
+    logic [31:0] status_may;  // bits that may be set
+
+    function new(slot_timer shared_timer);
+      timer = shared_timer;
+      frames_received = 0;
+      tracks_received = 0;
+      frames_truncated = 0;
+      frames_dropped = 0;
+      aborts = 0;
+      timing_checks = 0;
+      worst_latency = 0;
+      worst_stalled_latency = 0;
+      latency_seen = 1'b0;
+      frame_open = 1'b0;
+      abort_pending = 1'b0;
+      any_trailer = 1'b0;
+      clear_counts();
+      expected.delete();
+      next = 0;
+    endfunction
+
+    function void clear_counts();
+      count_min.delete();
+      count_max.delete();
+      add_count(REG_EVENT_CNT, 0, 0);
+      add_count(REG_TRACK_CNT, 0, 0);
+      add_count(REG_STUB_DROP_CNT, 0, 0);
+      add_count(REG_LIST_FULL_CNT, 0, 0);
+      add_count(REG_FIT_DROP_CNT, 0, 0);
+      add_count(REG_EVT_DROP_CNT, 0, 0);
+      add_count(REG_TRUNC_CNT, 0, 0);
+      add_count(REG_CAND_OVF_CNT, 0, 0);
+      add_count(REG_LATE_FRAME_CNT, 0, 0);
+      for (int lane = 0; lane < N_LANE; lane++) add_count(REG_LANE_ERR_CNT + 4 * lane, 0, 0);
+      status_must = '0;
+      status_may = '0;
+    endfunction
+
+    function void add_count(int unsigned addr, longint unsigned low, longint unsigned high);
+      if (!count_min.exists(addr)) begin
+        count_min[addr] = 0;
+        count_max[addr] = 0;
+      end
+      count_min[addr] += low;
+      count_max[addr] = count_max[addr] >= UNBOUNDED || high >= UNBOUNDED ? UNBOUNDED :
+          count_max[addr] + high;
+    endfunction
+
+    function void add_status(int bit_index, bit must);
+      status_may[bit_index] = 1'b1;
+      if (must) status_must[bit_index] = 1'b1;
+    endfunction
+
+    // PHASES
+    // A phase is the run between two datapath resets, with its own expected
+    // file from the model.
+    function void start_phase(ref out_frame frames[$]);
+      expected = frames;
+      next = 0;
+      header_first.delete();
+      trailer_first.delete();
+      trailer_cycle.delete();
+      foreach (expected[i]) begin
+        header_first.push_back(0);
+        trailer_first.push_back(0);
+        trailer_cycle.push_back(0);
+      end
+    endfunction
+
+    // Called once the datapath is surely in reset (rst_n or presetn sampled
+    // low three cycles earlier). Frames not yet output are lost.
+    function void datapath_reset(longint unsigned reset_low, bit both_low);
+      int released_sure = timer.released_before(reset_low);
+      int released_max = timer.released_before(reset_low + RESET_SYNC_CYCLES + 1);
+      if (frame_open && !both_low) abort_pending = 1'b1;
+      if (both_low) abort_pending = 1'b0;
+      frame_open = 1'b0;
+      for (int i = next; i < expected.size(); i++) begin
+        if (i < released_sure) count_frame(expected[i], 1'b1, 1'b0);
+        else if (i < released_max) count_frame(expected[i], 1'b0, 1'b0);
+      end
+      // Events dropped at the output but not yet reported by a header.
+      if (released_max > next) add_count(REG_EVT_DROP_CNT, 0, released_max - next);
+      if (released_max > next) add_status(ST_EVT_DROP, 1'b0);
+      note($sformatf("datapath reset: %0d of %0d expected frames output, %0d to %0d released",
+                     next, expected.size(), released_sure, released_max));
+      expected.delete();
+      next = 0;
+      timer.reset();
+    endfunction
+
+    function void register_reset();
+      clear_counts();
+      timer.clear_late();
+    endfunction
+
+    // COUNTERS OF ONE EVENT
+    function void count_frame(out_frame frame, bit released, bit finished);
+      int n;
+      add_count(REG_EVENT_CNT, released, 1);
+      for (int lane = 0; lane < N_LANE; lane++)
+        if (frame.lane_status(lane) != LSTAT_OK) begin
+          add_count(REG_LANE_ERR_CNT + 4 * lane, released, 1);
+          add_status(ST_LANE_ERR_LSB + lane, released);
+        end
+      n = int'(frame.header[HEAD_N_STUB_DROP_LSB+:CNT8_W]);
+      if (n != 0) begin
+        add_count(REG_STUB_DROP_CNT, released ? n : 0, n == CNT8_MAX ? UNBOUNDED : n);
+        add_status(ST_STUB_DROP, released);
+      end
+      if (frame.header[HEAD_CAND_OVF_BIT]) begin
+        add_count(REG_CAND_OVF_CNT, finished, 1);
+        add_status(ST_CAND_OVF, finished);
+      end
+      if (frame.header[HEAD_LIST_FULL_BIT]) begin
+        add_count(REG_LIST_FULL_CNT, finished, UNBOUNDED);
+        add_status(ST_LIST_FULL, finished);
+      end
+      if (frame.header[HEAD_FIT_DROP_BIT]) begin
+        add_count(REG_FIT_DROP_CNT, finished, UNBOUNDED);
+        add_status(ST_FIT_DROP, finished);
+      end
+      if (frame.header[HEAD_TRACK_OVF_BIT]) add_status(ST_TRACK_OVF, finished);
+      if (frame.header[HEAD_SAT_BIT]) add_status(ST_KF_SAT, finished);
+    endfunction
+
+    // TIMING
+    function bit due_cycle(int index, output longint unsigned due);
+      due = 0;
+      if (index >= timer.windows.size()) return 1'b0;
+      due = timer.windows[index].slot_start + D_OUT;
+      return 1'b1;
+    endfunction
+
+    function bit stalled_since(longint unsigned from);
+      return sink_ever_low && sink_last_low >= from;
+    endfunction
+
+    // Check that the bench timer and the model agree on an event.
+    function void check_release(int index);
+      logic [EVENT_ID_W-1:0] ref_event;
+      logic [BUNCH_ID_W-1:0] ref_bunch;
+      if (index >= timer.windows.size()) begin
+        error($sformatf("expected frame %0d (event 0x%0h) has no released slot in the bench timer",
+                        index, expected[index].event_id()));
+        return;
+      end
+      timer.windows[index].reference(ref_event, ref_bunch);
+      if (ref_event != expected[index].header[HEAD_EVENT_LSB+:EVENT_ID_W]
+          || ref_bunch != expected[index].header[HEAD_BUNCH_LSB+:BUNCH_ID_W])
+        error($sformatf(
+            "bench timer and model disagree on frame %0d: timer event 0x%0h bunch 0x%0h", index,
+            ref_event, ref_bunch));
+    endfunction
+
+    // The output holds an event's record from S + 46 until its trailer is
+    // presented. Records held by earlier frames when frame "index" reaches
+    // S + 46, counting a trailer presented in that very cycle when
+    // "inclusive" is set.
+    function bit record_cycle(int index, output longint unsigned at);
+      at = 0;
+      if (index >= timer.windows.size()) return 1'b0;
+      at = timer.windows[index].slot_start + L_IN + T_RECORD;
+      return 1'b1;
+    endfunction
+
+    function int records_held(int index, bit inclusive);
+      longint unsigned at;
+      longint unsigned earlier;
+      int count = 0;
+      if (!record_cycle(index, at)) return 0;
+      for (int i = 0; i < index; i++)
+        if (header_first[i] != 0 && record_cycle(i, earlier) && earlier <= at
+            && (trailer_first[i] > at || (inclusive && trailer_first[i] == at)))
+          count++;
+      return count;
+    endfunction
+
+    // BEATS
+    function void beat(out_beat_t received);
+      case (received.user)
+        OBEAT_HEADER: header_beat(received);
+        OBEAT_TRACK: track_beat(received);
+        OBEAT_TRAILER: trailer_beat(received);
+        default: error($sformatf("output beat with tuser 0: %032h", received.data));
+      endcase
+    endfunction
+
+    function void header_beat(out_beat_t received);
+      int found;
+      bit matched;
+      int dropped;
+      longint unsigned due;
+      longint unsigned ready_at;
+      logic [OUT_DATA_W-1:0] mask;
+      if (abort_pending) begin
+        error("header sent before the abort trailer owed after a reset");
+        abort_pending = 1'b0;
+      end
+      if (frame_open) error("header sent inside an open frame");
+      frame_open = 1'b0;
+
+      // Find the frame by event ID and tag.
+      found = -1;
+      for (int i = next; i < expected.size() && found < 0; i++)
+        if (expected[i].header[HEAD_EVENT_LSB+:EVENT_ID_W] ==
+            received.data[HEAD_EVENT_LSB+:EVENT_ID_W]
+            && expected[i].header[HEAD_TAG_LSB+:TAG_W] == received.data[HEAD_TAG_LSB+:TAG_W])
+          found = i;
+      matched = found >= 0;
+      if (!matched) begin
+        for (int i = 0; i < next; i++)
+          if (expected[i].header == received.data) begin
+            error($sformatf("frame %0d (event 0x%0h) received again or out of order", i,
+                            expected[i].event_id()));
+            return;
+          end
+        if (next >= expected.size()) begin
+          error($sformatf("unexpected header %032h after the last expected frame", received.data));
+          return;
+        end
+        error($sformatf("header of frame %0d: %s", next, header_diff(expected[next].header,
+                                                                     received.data)));
+        found = next;
+      end
+
+      // Dropped events
+      dropped = found - next;
+      if (received.data[HEAD_DROPPED_LSB+:CNT8_W] != (dropped > CNT8_MAX ? CNT8_MAX : dropped))
+        error($sformatf("header of frame %0d: DROPPED %0d, %0d frames skipped", found,
+                        received.data[HEAD_DROPPED_LSB+:CNT8_W], dropped));
+      for (int i = next; i < found; i++) begin
+        check_release(i);
+        if (records_held(i, 1'b1) < RECORD_DEPTH)
+          error($sformatf("frame %0d (event 0x%0h) dropped with %0d records held", i,
+                          expected[i].event_id(), records_held(i, 1'b1)));
+        count_frame(expected[i], 1'b1, 1'b1);
+      end
+      if (records_held(found, 1'b0) >= RECORD_DEPTH)
+        error($sformatf("frame %0d (event 0x%0h) sent with %0d records held at S + %0d", found,
+                        expected[found].event_id(), records_held(found, 1'b0),
+                        L_IN + T_RECORD));
+      if (dropped != 0) begin
+        frames_dropped += dropped;
+        add_count(REG_EVT_DROP_CNT, dropped, dropped);
+        add_status(ST_EVT_DROP, 1'b1);
+        note($sformatf("%0d frames dropped before frame %0d", dropped, found));
+      end
+
+      // Fields
+      mask = '1;
+      mask[HEAD_DROPPED_LSB+:CNT8_W] = '0;
+      if (matched && (received.data & mask) != (expected[found].header & mask))
+        error($sformatf("header of frame %0d: %s", found, header_diff(expected[found].header,
+                                                                      received.data)));
+
+      // Timing
+      check_release(found);
+      if (due_cycle(found, due)) begin
+        ready_at = any_trailer && last_trailer >= due ? last_trailer + 1 : due;
+        timing_checks++;
+        if (received.first != ready_at)
+          error($sformatf("header of frame %0d presented in cycle %0d, expected %0d (S %0d + %0d%s)",
+                          found, received.first, ready_at, timer.windows[found].slot_start, D_OUT,
+                          choose(ready_at != due, ", after the previous trailer", "")));
+      end
+
+      header_first[found] = received.first;
+      next = found + 1;
+      frame_open = 1'b1;
+      open_index = found;
+      tracks_sent = 0;
+      frames_received++;
+      count_frame(expected[found], 1'b1, 1'b1);
+    endfunction
+
+    function void track_beat(out_beat_t received);
+      out_frame frame;
+      int latency;
+      longint unsigned due;
+      if (!frame_open) begin
+        error($sformatf("track beat outside a frame: %032h", received.data));
+        return;
+      end
+      frame = expected[open_index];
+      tracks_received++;
+      add_count(REG_TRACK_CNT, 1, 1);
+      if (tracks_sent >= frame.n_tracks()) begin
+        error($sformatf("frame %0d: track %0d beyond the %0d expected", open_index, tracks_sent,
+                        frame.n_tracks()));
+        tracks_sent++;
+        return;
+      end
+      if (due_cycle(open_index + 1, due) && received.first >= due)
+        error($sformatf("frame %0d track %0d presented in cycle %0d, the next event was due in %0d",
+                        open_index, tracks_sent, received.first, due));
+      if (received.data != frame.track[tracks_sent])
+        error($sformatf("frame %0d track %0d: expected %032h got %032h%s", open_index, tracks_sent,
+                        frame.track[tracks_sent], received.data,
+                        track_diff(frame.track[tracks_sent], received.data)));
+      tracks_sent++;
+
+      // Latency from the event's last input trailer
+      if (open_index < timer.windows.size() && due_cycle(open_index, due)) begin
+        latency = int'(received.cycle - timer.windows[open_index].last_input());
+        if (stalled_since(due)) begin
+          if (latency > worst_stalled_latency) worst_stalled_latency = latency;
+        end else begin
+          latency_seen = 1'b1;
+          if (latency > worst_latency) worst_latency = latency;
+          if (latency > LATENCY_LIMIT)
+            error($sformatf("frame %0d track %0d left %0d cycles after the last input trailer",
+                            open_index, tracks_sent - 1, latency));
+        end
+      end
+    endfunction
+
+    function void trailer_beat(out_beat_t received);
+      out_frame frame;
+      int n_sent;
+      int n_cut;
+      bit trunc;
+      longint unsigned due_next;
+      n_sent = int'(received.data[TRAIL_N_SENT_LSB+:NCAND_W]);
+      n_cut = int'(received.data[TRAIL_N_CUT_LSB+:NCAND_W]);
+      trunc = received.data[TRAIL_TRUNC_BIT];
+      any_trailer = 1'b1;
+      last_trailer = received.cycle;
+      if (!received.last) error("trailer beat without tlast");
+
+      // Abort trailer owed after a reset
+      if (abort_pending) begin
+        abort_pending = 1'b0;
+        aborts++;
+        add_status(ST_OUT_ABORT, 1'b1);
+        note($sformatf("abort trailer %032h", received.data));
+        if (received.data != OUT_DATA_W'(1) << TRAIL_ABORT_BIT)
+          error($sformatf("first beat after reset %032h, expected the abort trailer %032h",
+                          received.data, OUT_DATA_W'(1) << TRAIL_ABORT_BIT));
+        return;
+      end
+      if (received.data[TRAIL_ABORT_BIT]) error("abort trailer without a reset");
+      if (!frame_open) begin
+        error($sformatf("trailer outside a frame: %032h", received.data));
+        return;
+      end
+      frame = expected[open_index];
+      frame_open = 1'b0;
+      trailer_first[open_index] = received.first;
+      trailer_cycle[open_index] = received.cycle;
+
+      // Frame with every track sent
+      if (tracks_sent == frame.n_tracks()) begin
+        if (received.data != frame.trailer)
+          error($sformatf("trailer of frame %0d: expected %032h got %032h", open_index,
+                          frame.trailer, received.data));
+        return;
+      end
+
+      // Truncated frame
+      frames_truncated++;
+      add_count(REG_TRUNC_CNT, 1, 1);
+      add_status(ST_OUT_TRUNC, 1'b1);
+      if (!trunc || n_cut == 0)
+        error($sformatf("frame %0d ends after %0d of %0d tracks with TRUNC %0d and N_CUT %0d",
+                        open_index, tracks_sent, frame.n_tracks(), trunc, n_cut));
+      if (n_sent != tracks_sent)
+        error($sformatf("truncated frame %0d: N_SENT %0d, %0d tracks sent", open_index, n_sent,
+                        tracks_sent));
+      if (n_sent + n_cut != frame.n_tracks())
+        error($sformatf("truncated frame %0d: N_SENT %0d + N_CUT %0d, N_TRACKS %0d", open_index,
+                        n_sent, n_cut, frame.n_tracks()));
+      if (received.data[TRAIL_EVENT_LSB+:EVENT_ID_W] != frame.trailer[TRAIL_EVENT_LSB+:EVENT_ID_W]
+          || received.data[TRAIL_TAG_LSB+:TAG_W] != frame.trailer[TRAIL_TAG_LSB+:TAG_W]
+          || received.data[OUT_DATA_W-1:TRAIL_USED_W] != 0)
+        error($sformatf("truncated frame %0d: trailer %032h, expected IDs of %032h", open_index,
+                        received.data, frame.trailer));
+      if (!due_cycle(open_index + 1, due_next))
+        error($sformatf("frame %0d truncated with no later event due", open_index));
+      else if (received.first < due_next)
+        error($sformatf("frame %0d truncated in cycle %0d, before the next event is due in %0d",
+                        open_index, received.first, due_next));
+    endfunction
+
+    // END OF A PHASE THAT WAS NOT CUT BY A RESET
+    function void finish_phase();
+      if (abort_pending) error("abort trailer owed after a reset was never sent");
+      if (frame_open) error($sformatf("frame %0d never ended", open_index));
+      if (next < expected.size()) begin
+        error($sformatf("%0d of %0d expected frames never received, first event 0x%0h",
+                        expected.size() - next, expected.size(), expected[next].event_id()));
+        for (int i = next; i < expected.size(); i++) count_frame(expected[i], 1'b0, 1'b0);
+      end
+      if (timer.windows.size() != expected.size())
+        error($sformatf("bench timer released %0d events, model expects %0d frames",
+                        timer.windows.size(), expected.size()));
+    endfunction
+
+    // REPORTS
+    function string header_diff(logic [OUT_DATA_W-1:0] want, logic [OUT_DATA_W-1:0] got);
+      string text;
+      text = "";
+      if (want[HEAD_EVENT_LSB+:EVENT_ID_W] != got[HEAD_EVENT_LSB+:EVENT_ID_W])
+        text = {text, $sformatf(" EVENT_ID %0h/%0h", want[HEAD_EVENT_LSB+:EVENT_ID_W],
+                                got[HEAD_EVENT_LSB+:EVENT_ID_W])};
+      if (want[HEAD_BUNCH_LSB+:BUNCH_ID_W] != got[HEAD_BUNCH_LSB+:BUNCH_ID_W])
+        text = {text, $sformatf(" BUNCH_ID %0h/%0h", want[HEAD_BUNCH_LSB+:BUNCH_ID_W],
+                                got[HEAD_BUNCH_LSB+:BUNCH_ID_W])};
+      for (int lane = 0; lane < N_LANE; lane++)
+        if (want[HEAD_STATUS_LSB+LSTAT_W*lane+:LSTAT_W] != got[HEAD_STATUS_LSB+LSTAT_W*lane+:LSTAT_W])
+          text = {text, $sformatf(" LANE_STATUS[%0d] %0d/%0d", lane,
+                                  want[HEAD_STATUS_LSB+LSTAT_W*lane+:LSTAT_W],
+                                  got[HEAD_STATUS_LSB+LSTAT_W*lane+:LSTAT_W])};
+      text = {text, field_diff("N_TRACKS", want, got, HEAD_N_TRACKS_LSB, NCAND_W)};
+      text = {text, field_diff("N_CAND", want, got, HEAD_N_CAND_LSB, NCAND_W)};
+      text = {text, field_diff("CAND_OVF", want, got, HEAD_CAND_OVF_BIT, 1)};
+      text = {text, field_diff("LIST_FULL", want, got, HEAD_LIST_FULL_BIT, 1)};
+      text = {text, field_diff("FIT_DROP", want, got, HEAD_FIT_DROP_BIT, 1)};
+      text = {text, field_diff("TRACK_OVF", want, got, HEAD_TRACK_OVF_BIT, 1)};
+      text = {text, field_diff("SAT", want, got, HEAD_SAT_BIT, 1)};
+      text = {text, field_diff("TAG", want, got, HEAD_TAG_LSB, TAG_W)};
+      text = {text, field_diff("N_STUBS", want, got, HEAD_N_STUBS_LSB, NSTUBS_W)};
+      text = {text, field_diff("N_STUB_DROP", want, got, HEAD_N_STUB_DROP_LSB, CNT8_W)};
+      text = {text, field_diff("N_OVERLAP", want, got, HEAD_N_OVERLAP_LSB, CNT8_W)};
+      text = {text, field_diff("reserved", want, got, HEAD_N_OVERLAP_LSB + CNT8_W,
+                               OUT_DATA_W - HEAD_N_OVERLAP_LSB - CNT8_W)};
+      return $sformatf("expected %032h got %032h (expected/got:%s)", want, got, text);
+    endfunction
+
+    function string track_diff(logic [OUT_DATA_W-1:0] want, logic [OUT_DATA_W-1:0] got);
+      string text;
+      text = "";
+      text = {text, field_diff("QPT", want, got, TRK_QPT_LSB, TRK_QPT_W)};
+      text = {text, field_diff("PHI0", want, got, TRK_PHI0_LSB, TRK_PHI0_W)};
+      text = {text, field_diff("COT", want, got, TRK_COT_LSB, TRK_COT_W)};
+      text = {text, field_diff("Z0", want, got, TRK_Z0_LSB, TRK_Z0_W)};
+      text = {text, field_diff("CHI2_RPHI", want, got, TRK_CHI2_RPHI_LSB, CHI2_W)};
+      text = {text, field_diff("CHI2_RZ", want, got, TRK_CHI2_RZ_LSB, CHI2_W)};
+      text = {text, field_diff("LAYER_MASK", want, got, TRK_MASK_LSB, N_LAYER)};
+      text = {text, field_diff("STUB_REF", want, got, TRK_REF_LSB, N_LAYER * TRK_REF_W)};
+      text = {text, field_diff("FIT_ID", want, got, TRK_FIT_ID_LSB, FIT_ID_W)};
+      text = {text, field_diff("SAT", want, got, TRK_SAT_BIT, 1)};
+      return {" (expected/got:", text, ")"};
+    endfunction
+
+    function string field_diff(string name, logic [OUT_DATA_W-1:0] want,
+                               logic [OUT_DATA_W-1:0] got, int lsb, int width);
+      logic [OUT_DATA_W-1:0] a;
+      logic [OUT_DATA_W-1:0] b;
+      a = (want >> lsb) & ((128'd1 << width) - 1);
+      b = (got >> lsb) & ((128'd1 << width) - 1);
+      return choose(a == b, "", $sformatf(" %s %0h/%0h", name, a, b));
+    endfunction
+  endclass
+
+endpackage

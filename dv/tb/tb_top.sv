@@ -1,0 +1,1013 @@
+// Top-level testbench of mtf_top, one case per run chosen by +case.
+
+module tb_top;
+
+  import tb_pkg::*;
+  import mtf_scoreboard_pkg::*;
+
+  localparam integer BENCH_RESET_CYCLES = 4;
+  localparam integer POWER_UP_CYCLES = 8;  // both resets low at power-up
+  localparam integer RESET_CYCLES = 6;  // reset pulse in mid-traffic
+  localparam integer CONFIG_GAP = 4;  // last configuration write to the first slot
+  localparam integer DRAIN_CYCLES = 2000;
+  localparam integer IRQ_DELAY = 2;  // register write to irq, cycles
+  localparam integer RUN_MARGIN = 20000;
+
+  typedef enum int {
+    RESET_DATAPATH,
+    RESET_MID_FRAME,
+    RESET_REGISTERS
+  } reset_kind_e;
+
+  // CLOCK
+  // The bench counts cycles and never reads the time, so the period is left
+  // in default time units.
+  logic clk;
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic rst_n;
+  logic presetn;
+  wire [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
+  wire [N_LANE-1:0] s_axis_tvalid;
+  wire [N_LANE-1:0] s_axis_tlast;
+  wire [N_LANE-1:0] s_axis_tready;
+  wire [OUT_DATA_W-1:0] m_axis_tdata;
+  wire [OUT_USER_W-1:0] m_axis_tuser;
+  wire m_axis_tlast;
+  wire m_axis_tvalid;
+  wire m_axis_tready;
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [APB_ADDR_W-1:0] paddr;
+  wire [31:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  logic bench_reset;  // bench models only, held for the first cycles
+  wire checks_off;
+
+  mtf_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn(presetn),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tuser(m_axis_tuser),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // BUS MODELS
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_lane
+    mtf_lane_bfm #(
+        .LANE(lane)
+    ) bfm (
+        .clk(clk),
+        .bench_reset(bench_reset),
+        .tdata(s_axis_tdata[LANE_DATA_W*lane+:LANE_DATA_W]),
+        .tvalid(s_axis_tvalid[lane]),
+        .tlast(s_axis_tlast[lane]),
+        .tready(s_axis_tready[lane])
+    );
+  end
+
+  mtf_out_bfm sink (
+      .clk(clk),
+      .bench_reset(bench_reset),
+      .checks_off(checks_off),
+      .tdata(m_axis_tdata),
+      .tuser(m_axis_tuser),
+      .tlast(m_axis_tlast),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready)
+  );
+
+  mtf_apb_bfm apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // BENCH STATE
+  slot_timer timer;
+  mtf_scoreboard sb;
+  string case_name;
+  string stim_path;
+  string exp_path;
+  string out_path;
+  string post_stim_path;
+  string post_exp_path;
+  longint unsigned watchdog_limit;
+  bit verdict_done;
+  logic [31:0] shadow[int unsigned];  // expected read value of each written address
+  logic [31:0] geo_stage[2];
+  longint unsigned first_slot;
+  longint unsigned stall_cycles;  // sink stalls planned by the case
+  bit lane_watch;  // look for the first lane transfer from lane_watch_from on
+  longint unsigned lane_watch_from;
+  longint unsigned lane_watch_seen;
+
+  // CYCLE COUNT AND RESET HISTORY
+  // Bit 0 holds the value sampled at the previous edge. The block is surely
+  // in reset when a reset input was low three edges ago, and surely out of
+  // reset when both were high at each of the last three edges.
+  logic [RESET_SYNC_CYCLES-1:0] both_history;
+  logic [RESET_SYNC_CYCLES-1:0] register_history;
+
+  always @(posedge clk) begin
+    if (bench_reset) begin
+      cycle <= 0;
+      both_history <= '0;
+      register_history <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      both_history <= {both_history[RESET_SYNC_CYCLES-2:0], rst_n && presetn};
+      register_history <= {register_history[RESET_SYNC_CYCLES-2:0], presetn};
+    end
+  end
+
+  assign checks_off = !(rst_n && presetn) || !(&both_history);
+
+  // RESET BEHAVIOUR AT THE PORTS
+  // The synchronizers may assert reset at once, so the ports are held to
+  // their reset values only from the third edge after a reset input is
+  // sampled low, and to their running values only while both inputs have
+  // been high for four edges. Each rule is reported once per episode.
+  bit [3:0] port_fault;
+  longint unsigned both_high_from;  // edge that first sampled both inputs high
+  longint unsigned register_high_from;
+
+  function automatic void port_rule(int index, bit violated, string message);
+    if (violated && !port_fault[index]) error(message);
+    port_fault[index] = violated;
+  endfunction
+
+  always @(posedge clk) begin
+    if (bench_reset) begin
+      port_fault = '0;
+      both_high_from = 0;
+      register_high_from = 0;
+    end else begin
+      if (rst_n && presetn && !both_history[0]) both_high_from = cycle;
+      if (presetn && !register_history[0]) register_high_from = cycle;
+      port_rule(0, !both_history[RESET_SYNC_CYCLES-1] && m_axis_tvalid,
+                "m_axis_tvalid high while the datapath is in reset");
+      port_rule(1, !both_history[RESET_SYNC_CYCLES-1] && s_axis_tready != '0,
+                $sformatf("s_axis_tready %03h in cycle %0d, reset input first sampled high in %0d",
+                          s_axis_tready, cycle, both_high_from));
+      port_rule(2, rst_n && presetn && &both_history && s_axis_tready != '1,
+                $sformatf("s_axis_tready %03h outside reset", s_axis_tready));
+      port_rule(3, !register_history[RESET_SYNC_CYCLES-1] && pready,
+                $sformatf("pready high in cycle %0d, presetn first sampled high in %0d", cycle,
+                          register_high_from));
+    end
+  end
+
+  // LOG PROCESSING
+  function automatic void drain_logs();
+    lane_transfer_t lane_beat;
+    while (lane_log.size() != 0) begin
+      lane_beat = lane_log.pop_front();
+      if (lane_watch && lane_beat.cycle >= lane_watch_from) begin
+        lane_watch = 1'b0;
+        lane_watch_seen = lane_beat.cycle;
+      end
+      if (trace)
+        $display("TRACE cycle %0d lane %0d accepts %016h", lane_beat.cycle, lane_beat.lane,
+                 lane_beat.data);
+      if (beat_type(lane_beat.data) == BEAT_HEADER)
+        timer.header(lane_beat.cycle, lane_beat.lane, lane_beat.data);
+      else timer.trailer(lane_beat.cycle, lane_beat.lane);
+    end
+    while (out_log.size() != 0) sb.beat(out_log.pop_front());
+  endfunction
+
+  always @(negedge clk) if (!bench_reset && sb != null) drain_logs();
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (!bench_reset && !verdict_done && cycle >= watchdog_limit) begin
+      error($sformatf("watchdog: case not finished after %0d cycles", watchdog_limit));
+      verdict();
+    end
+  end
+
+  // VERDICT
+  function automatic void verdict();
+    if (verdict_done) return;
+    verdict_done = 1'b1;
+    drain_logs();
+    sink.close();
+    $display("SUMMARY %s: %0d frames, %0d tracks, %0d truncated, %0d dropped, %0d aborts",
+             case_name, sb.frames_received, sb.tracks_received, sb.frames_truncated,
+             sb.frames_dropped, sb.aborts);
+    $display("SUMMARY %s: %0d header timing checks, worst latency %0d cycles (limit %0d)%s",
+             case_name, sb.timing_checks, sb.worst_latency, LATENCY_LIMIT,
+             choose(sb.latency_seen, "", ", no track measured with tready high"));
+    if (error_count == 0) $display("PASS %s", case_name);
+    else $display("FAIL %s (%0d errors, first: %s)", case_name, error_count, first_error);
+    $finish;
+  endfunction
+
+  // TIME
+  // Flow tasks act at falling edges, where cycle is the number of the next
+  // rising edge. wait_until returns just before rising edge "at".
+  task automatic wait_until(longint unsigned at);
+    @(negedge clk);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  task automatic wait_frames(int count);
+    @(negedge clk);
+    while (sb.frames_received < count && !verdict_done) @(negedge clk);
+  endtask
+
+  // RESETS
+  task automatic power_up();
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    bench_reset = 1'b1;
+    repeat (BENCH_RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    bench_reset = 1'b0;
+    repeat (POWER_UP_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    wait_until(cycle + RESET_SYNC_CYCLES);
+  endtask
+
+  // REGISTER ACCESS WITH A SHADOW MODEL
+  task automatic reg_write(int unsigned addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
+    reg_info_t info;
+    bit refused;
+    int unsigned entry;
+    info = reg_info(addr);
+    refused = write_refused(addr, data, strobe);
+    apb.write(addr, data, strobe, refused);
+    if (refused) return;
+    case (info.access)
+      ACCESS_RW: shadow[addr] = data & info.read_mask;
+      ACCESS_TABLE: begin
+        if (addr >= REG_GEO) begin
+          entry = (addr - REG_GEO) / 16;
+          case ((addr - REG_GEO) / 4 % 4)
+            0: geo_stage[0] = data;
+            1: geo_stage[1] = data;
+            default: begin
+              shadow[REG_GEO+16*entry] = geo_stage[0];
+              shadow[REG_GEO+16*entry+4] = geo_stage[1] & reg_info(REG_GEO + 4).read_mask;
+              shadow[REG_GEO+16*entry+8] = data;
+            end
+          endcase
+        end else shadow[addr] = data & info.read_mask;
+      end
+      default: ;
+    endcase
+    if (addr == REG_CTRL) begin
+      timer.set_enable(data[CTRL_EN_BIT], apb.done_cycle);
+      if (data[CTRL_RELOCK_BIT]) timer.relock(apb.done_cycle);
+      if (data[CTRL_CNT_CLR_BIT]) counters_cleared();
+    end
+  endtask
+
+  function automatic void counters_cleared();
+    logic [31:0] must;
+    logic [31:0] may;
+    must = sb.status_must;
+    may = sb.status_may;
+    sb.clear_counts();
+    sb.status_must = must;
+    sb.status_may = may;
+    timer.clear_late();
+  endfunction
+
+  task automatic reg_expect(int unsigned addr, logic [31:0] value, string what = "");
+    logic [31:0] data;
+    apb.read(addr, data);
+    if (data !== value)
+      error($sformatf("%s (0x%0h) reads 0x%08h, expected 0x%08h%s", reg_info(addr).name, addr,
+                      data, value, what));
+  endtask
+
+  function automatic logic [31:0] expected_value(int unsigned addr);
+    reg_info_t info = reg_info(addr);
+    if (shadow.exists(addr)) return shadow[addr];
+    return info.reset_value & info.read_mask;
+  endfunction
+
+  // A register reset clears the registers but never the tables.
+  function automatic void forget_registers();
+    int unsigned written[$];
+    foreach (shadow[addr]) if (addr < REG_MS) written.push_back(addr);
+    foreach (written[i]) shadow.delete(written[i]);
+  endfunction
+
+  task automatic apply_config(stimulus stim, bit registers_only);
+    foreach (stim.write_addr[i]) begin
+      if (registers_only && stim.write_addr[i] >= REG_MS) continue;
+      reg_write(stim.write_addr[i], stim.write_data[i]);
+    end
+  endtask
+
+  // Every fixed register reads its last written value or its reset value,
+  // and every written table word reads back.
+  task automatic check_readback();
+    reg_info_t info;
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access == ACCESS_RW) reg_expect(addr, expected_value(addr));
+    end
+    foreach (shadow[addr]) if (addr >= REG_MS) reg_expect(addr, shadow[addr]);
+  endtask
+
+  task automatic check_register_reset();
+    reg_info_t info;
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access == ACCESS_RW || (info.access == ACCESS_RO && addr != REG_SLOT_STATUS))
+        reg_expect(addr, info.reset_value & info.read_mask, " after reset");
+    end
+  endtask
+
+  // COUNTERS, STATUS AND IRQ
+  task automatic check_counters();
+    logic [31:0] data;
+    int late_total;
+    late_total = 0;
+    for (int lane = 0; lane < N_LANE; lane++) late_total += timer.late[lane];
+    foreach (sb.count_min[addr]) begin
+      apb.read(addr, data);
+      if (addr == REG_LATE_FRAME_CNT) begin
+        if (data != late_total)
+          error($sformatf("LATE_FRAME_CNT reads %0d, %0d late frames were sent", data, late_total));
+      end else if (data < sb.count_min[addr] || data > sb.count_max[addr]) begin
+        if (sb.count_min[addr] == sb.count_max[addr])
+          error($sformatf("%s reads %0d, expected %0d", counter_name(addr), data,
+                          sb.count_min[addr]));
+        else
+          error($sformatf("%s reads %0d, expected %0d to %0d", counter_name(addr), data,
+                          sb.count_min[addr], sb.count_max[addr]));
+      end
+    end
+  endtask
+
+  task automatic check_status(output logic [31:0] status);
+    logic [31:0] must;
+    logic [31:0] may;
+    logic [31:0] enable;
+    must = sb.status_must;
+    may = sb.status_may;
+    for (int lane = 0; lane < N_LANE; lane++)
+      if (timer.late[lane] != 0) begin
+        must[ST_LANE_ERR_LSB+lane] = 1'b1;
+        may[ST_LANE_ERR_LSB+lane] = 1'b1;
+      end
+    may[ST_KF_SAT] = 1'b1;  // a fit that was not selected may saturate
+    apb.read(REG_STATUS, status);
+    if ((must & ~status) != 0)
+      error($sformatf("STATUS 0x%08h lacks bits 0x%08h", status, must & ~status));
+    if ((status & ~may) != 0)
+      error($sformatf("STATUS 0x%08h has bits 0x%08h without a cause", status, status & ~may));
+    apb.read(REG_IRQ_EN, enable);
+    wait_until(cycle + IRQ_DELAY);
+    if (irq !== |(status & enable))
+      error($sformatf("irq %0d with STATUS 0x%08h and IRQ_EN 0x%08h", irq, status, enable));
+  endtask
+
+  // The timer is unlocked after four empty slots, and SLOT_STATUS holds the
+  // tag of the last released event.
+  task automatic check_slot_status();
+    logic [31:0] data;
+    apb.read(REG_SLOT_STATUS, data);
+    if (data[SLOT_LOCKED_BIT]) error("SLOT_STATUS.LOCKED still set after four empty slots");
+    if (timer.windows.size() != 0
+        && data[SLOT_TAG_LSB+:TAG_W] != TAG_W'(timer.windows.size() - 1))
+      error($sformatf("SLOT_STATUS tag %0d, last released event has tag %0d",
+                      data[SLOT_TAG_LSB+:TAG_W], (timer.windows.size() - 1) % 16));
+  endtask
+
+  task automatic end_checks();
+    logic [31:0] status;
+    drain_logs();
+    check_counters();
+    check_status(status);
+    check_slot_status();
+    check_readback();
+  endtask
+
+  // TRAFFIC
+  function automatic longint unsigned traffic_end(stimulus stim, longint unsigned first);
+    return first + EVENT_PERIOD * (stim.last_slot() + 1) + SLOT_START + D_OUT + N_TRACK + 8
+        + stall_cycles;
+  endfunction
+
+  task automatic wait_traffic_end(stimulus stim, longint unsigned first);
+    longint unsigned limit;
+    wait_until(traffic_end(stim, first));
+    limit = cycle + DRAIN_CYCLES;
+    while ((sb.frame_open || sb.abort_pending || sb.next < sb.expected.size()) && cycle < limit)
+      @(negedge clk);
+    drain_logs();
+  endtask
+
+  function automatic longint unsigned run_length(stimulus stim);
+    return RUN_MARGIN + 100 * stim.write_addr.size() + EVENT_PERIOD * (stim.last_slot() + 1)
+        + 2 * stall_cycles;
+  endfunction
+
+  function automatic bit load_phase(string stim_file, string exp_file, stimulus stim,
+                                    ref out_frame frames[$]);
+    if (!stim.load(stim_file)) return 1'b0;
+    if (!load_frames(exp_file, frames)) return 1'b0;
+    note($sformatf("%s: %0d writes, %0d events; %s: %0d frames", stim_file,
+                   stim.write_addr.size(), stim.slot.size(), exp_file, frames.size()));
+    return 1'b1;
+  endfunction
+
+  // CASE PURPOSE CHECKS
+  // Each case checks that its stimulus does what the case is about, so that
+  // a generator change cannot turn it into a test of nothing.
+  function automatic int count_status(ref out_frame frames[$], input int code,
+                                      input int lane = -1);
+    int count = 0;
+    foreach (frames[i])
+      for (int l = 0; l < N_LANE; l++)
+        if ((lane < 0 || lane == l) && frames[i].lane_status(l) == code) count++;
+    return count;
+  endfunction
+
+  function automatic int count_tracks(ref out_frame frames[$]);
+    int count = 0;
+    foreach (frames[i]) count += frames[i].n_tracks();
+    return count;
+  endfunction
+
+  function automatic int signed_field(logic [OUT_DATA_W-1:0] beat, int lsb, int width);
+    logic [31:0] value;
+    value = 32'((beat >> lsb) & ((128'd1 << width) - 1));
+    if (value[width-1]) value = value - (32'd1 << width);
+    return int'(value);
+  endfunction
+
+  function automatic int abs_int(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic void require(bit condition, string what);
+    if (!condition) error($sformatf("stimulus of %s does not %s", case_name, what));
+  endfunction
+
+  function automatic void check_intent(stimulus stim, ref out_frame frames[$]);
+    int count = 0;
+    int masks[7];
+    bit pair;
+    bit low_qpt;
+    bit edge_qpt;
+    logic [31:0] owners;
+    require(frames.size() != 0, "release any event");
+    case (case_name)
+      "single_muon", "multi_muon", "fit_accuracy", "back_to_back", "phi_edge", "overlap_stubs":
+      require(count_tracks(frames) != 0, "give any track");
+      "full_rate": begin
+        require(stim.slot.size() >= 1000, "hold 1,000 events");
+        for (int i = 1; i < stim.slot.size(); i++)
+          if (stim.slot[i] != stim.slot[i-1] + 1) count++;
+        require(count == 0, "fill consecutive slots");
+        count = 0;
+        foreach (frames[i])
+          if (frames[i].header[HEAD_N_STUBS_LSB+:NSTUBS_W] != N_LANE * N_STUB) count++;
+        require(count == 0, "store 384 stubs in every event");
+      end
+      "mixed_layers_stall": begin
+        masks = '{default: 0};
+        foreach (frames[i])
+          foreach (frames[i].track[j]) masks[$countones(frames[i].track[j][TRK_MASK_LSB+:N_LAYER])]++;
+        require(masks[4] != 0 && masks[5] != 0 && masks[6] != 0, "give 4-, 5- and 6-layer fits");
+      end
+      "lane_id_mismatch": begin
+        require(count_status(frames, LSTAT_MISMATCH, 0) != 0, "mismatch lane 0");
+        count = 0;
+        for (int lane = 1; lane < N_LANE - 1; lane++)
+          count += count_status(frames, LSTAT_MISMATCH, lane);
+        require(count != 0, "mismatch a middle lane");
+      end
+      "crc_error": require(count_status(frames, LSTAT_CRC) != 0, "give a CRC error");
+      "missing_lane_phase":
+      require(count_status(frames, LSTAT_MISSING) != 0 && frames.size() > 2, "miss a lane");
+      "cand_cap": begin
+        count = 0;
+        foreach (frames[i]) if (frames[i].header[HEAD_N_CAND_LSB+:NCAND_W] != N_CAND) count++;
+        require(count == 0, "fill the candidate cap in every event");
+        require(stim.slot.size() >= 1000, "hold 1,000 events");
+      end
+      "geo_banks": begin
+        owners = 32'hFFFF_FFFF;
+        count = 0;
+        foreach (stim.write_addr[i]) begin
+          if (stim.write_addr[i] == REG_BANK_OWNER0 || stim.write_addr[i] == REG_BANK_OWNER1)
+            for (int bank = 0; bank < 8; bank++)
+              if (stim.write_data[i][4*bank+:4] < N_LANE) count++;
+        end
+        require(count == N_GEO_BANK, "own all 16 geometry banks");
+        count = 0;
+        foreach (frames[i]) count += frames[i].header[HEAD_N_STUB_DROP_LSB+:CNT8_W];
+        require(count != 0, "drop a stub");
+      end
+      "equal_qpt_pair": begin
+        pair = 1'b0;
+        foreach (frames[i])
+          for (int j = 1; j < frames[i].track.size(); j++)
+            for (int k = 0; k < j; k++)
+              if (frames[i].track[j][TRK_QPT_LSB+TRK_QPT_W-1] !=
+                  frames[i].track[k][TRK_QPT_LSB+TRK_QPT_W-1])
+                pair = 1'b1;
+        require(pair, "give tracks of both charges in one event");
+      end
+      "qpt_edges": begin
+        low_qpt = 1'b0;
+        edge_qpt = 1'b0;
+        foreach (frames[i])
+          foreach (frames[i].track[j]) begin
+            count = abs_int(signed_field(frames[i].track[j], TRK_QPT_LSB, TRK_QPT_W));
+            if (count < 2048) low_qpt = 1'b1;
+            if (count >= (N_COL / 2 - 1) * 2048) edge_qpt = 1'b1;
+          end
+        require(low_qpt && edge_qpt, "give tracks near q/pT zero and at the array edge");
+      end
+      "overlap_stubs": begin
+        count = 0;
+        foreach (frames[i]) count += frames[i].header[HEAD_N_OVERLAP_LSB+:CNT8_W];
+        require(count != 0, "store an overlap stub");
+      end
+      "record_fifo_stall": require(frames.size() >= 24, "hold 24 events");
+      "long_stall": require(frames.size() >= 40, "hold 40 events");
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void check_outcome();
+    int lanes_late;
+    int late_total;
+    lanes_late = 0;
+    late_total = 0;
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      if (timer.late[lane] != 0) lanes_late++;
+      late_total += timer.late[lane];
+    end
+    if ((case_name == "record_fifo_stall" || case_name == "full_rate" || case_name == "cand_cap")
+        && sb.frames_dropped != 0)
+      error($sformatf("%0d events dropped", sb.frames_dropped));
+    if (case_name == "long_stall" && sb.frames_dropped == 0)
+      error("long stall dropped no event");
+    if (case_name == "skew8" && late_total != 0) error("a lane skewed by 8 was late");
+    if (case_name == "skew9" && late_total == 0) error("no lane was late with a skew of 9");
+    if (case_name == "late_lane_50" && lanes_late != 1)
+      error($sformatf("%0d lanes sent late frames, expected one", lanes_late));
+    if (sb.timing_checks != sb.frames_received)
+      error($sformatf("header timing checked for %0d of %0d frames", sb.timing_checks,
+                      sb.frames_received));
+  endfunction
+
+  // CASE ACTIVITY DURING TRAFFIC
+  task automatic stall_after(int frames, int cycles);
+    wait_frames(frames);
+    sink_stall_left = cycles;
+    note($sformatf("tready low for %0d cycles", cycles));
+  endtask
+
+  task automatic case_activity();
+    if (case_name == "record_fifo_stall") begin
+      stall_after(2, 2);
+      stall_after(6, EVENT_PERIOD);
+      // Seven records are held with tready high, so eight slots of stall fill
+      // the record FIFO to fifteen without a drop.
+      stall_after(10, 8 * EVENT_PERIOD);
+    end else if (case_name == "long_stall") begin
+      stall_after(3, 20 * EVENT_PERIOD);
+    end
+  endtask
+
+  function automatic longint unsigned planned_stalls();
+    if (case_name == "record_fifo_stall") return 9 * EVENT_PERIOD + 2;
+    if (case_name == "long_stall") return 20 * EVENT_PERIOD;
+    return 0;
+  endfunction
+
+  // MODEL-CHECKED CASE
+  task automatic run_stim_case();
+    stimulus stim;
+    out_frame frames[$];
+    stim = new;
+    if (!load_phase(stim_path, exp_path, stim, frames)) return;
+    check_intent(stim, frames);
+    stall_cycles = planned_stalls();
+    watchdog_limit = cycle + run_length(stim);
+    if (case_name == "mixed_layers_stall") sink_mode = SINK_RANDOM;
+    apply_config(stim, 1'b0);
+    sb.start_phase(frames);
+    first_slot = cycle + CONFIG_GAP;
+    stim.schedule(first_slot);
+    fork
+      case_activity();
+    join_none
+    wait_traffic_end(stim, first_slot);
+    sb.finish_phase();
+    check_outcome();
+    end_checks();
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // The reset comes while a frame is open in the second half of the first
+  // stimulus. The second stimulus, run through the model on its own, starts
+  // when the reset ends, with its first beat on the port in the first cycle
+  // in which the reset input is high.
+  task automatic run_reset(reset_kind_e kind);
+    stimulus pre;
+    stimulus post;
+    out_frame pre_frames[$];
+    out_frame post_frames[$];
+    longint unsigned low_edge;
+    longint unsigned release_edge;
+    longint unsigned offset;
+    logic [31:0] data;
+    int target;
+    pre = new;
+    post = new;
+    if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
+    if (!load_phase(post_stim_path, post_exp_path, post, post_frames)) return;
+    require(pre.write_addr == post.write_addr && pre.write_data == post.write_data,
+            "use the same configuration before and after the reset");
+    require(count_tracks(pre_frames) != 0, "give tracks before the reset");
+    watchdog_limit = cycle + run_length(pre) + run_length(post);
+    apply_config(pre, 1'b0);
+    sb.start_phase(pre_frames);
+    first_slot = cycle + CONFIG_GAP;
+    pre.schedule(first_slot);
+
+    // Trigger in an open frame
+    target = pre_frames.size() / 2;
+    if (kind == RESET_MID_FRAME) begin
+      while (!verdict_done && cycle < traffic_end(pre, first_slot)
+             && !(sb.frame_open && sb.next > target && sb.expected[sb.open_index].n_tracks() >= 2))
+        @(negedge clk);
+      if (!sb.frame_open) begin
+        error("no frame with two tracks in the second half of the first stimulus");
+        return;
+      end
+      sink_hold = 1'b1;
+      wait_until(cycle + 3);
+    end else begin
+      while (!verdict_done && cycle < traffic_end(pre, first_slot)
+             && !(sb.frame_open && sb.next > target))
+        @(negedge clk);
+      if (!sb.frame_open) begin
+        error("no frame open in the second half of the first stimulus");
+        return;
+      end
+    end
+
+    // Reset pulse
+    low_edge = cycle;
+    if (kind == RESET_REGISTERS) presetn = 1'b0;
+    else rst_n = 1'b0;
+    lane_flush = '{default: 1'b1};
+    note($sformatf("%s low from cycle %0d", choose(kind == RESET_REGISTERS, "presetn", "rst_n"),
+                   low_edge));
+    wait_until(low_edge + RESET_SYNC_CYCLES);
+    drain_logs();
+    sb.datapath_reset(low_edge, 1'b0);
+    sb.start_phase(post_frames);
+    if (kind == RESET_REGISTERS) begin
+      sb.register_reset();
+      timer.enabled = 1'b0;
+      forget_registers();
+    end
+    release_edge = low_edge + RESET_CYCLES;
+
+    if (kind == RESET_REGISTERS) begin
+      // APB transfer whose setup phase is in the first cycle with presetn high
+      wait_until(release_edge);
+      presetn = 1'b1;
+      sink_hold = 1'b0;
+      apb.allow_wait = 1'b1;
+      apb.read(REG_ID, data);
+      apb.allow_wait = 1'b0;
+      if (data !== ID_VALUE) error($sformatf("ID reads 0x%08h after presetn", data));
+      if (apb.done_cycle != release_edge + RESET_SYNC_CYCLES)
+        error($sformatf("APB transfer started as presetn rose completed in cycle %0d, expected %0d",
+                        apb.done_cycle, release_edge + RESET_SYNC_CYCLES));
+      check_register_reset();
+      apply_config(pre, 1'b1);
+      first_slot = cycle + CONFIG_GAP;
+      post.schedule(first_slot);
+    end else begin
+      // Lane beats on the port from the first cycle with rst_n high
+      offset = EVENT_PERIOD;
+      foreach (post.frames[i]) begin
+        if (post.frames[i].event_index != 0) continue;
+        for (int j = 0; j < post.frames[i].idle.size(); j++)
+          if (!post.frames[i].idle[j]) begin
+            if (post.frames[i].skew + j < offset) offset = post.frames[i].skew + j;
+            j = post.frames[i].idle.size();
+          end
+      end
+      first_slot = release_edge - offset;
+      wait_until(release_edge - 1);
+      post.schedule(first_slot);
+      lane_watch = 1'b1;
+      lane_watch_from = release_edge;
+      wait_until(release_edge);
+      rst_n = 1'b1;
+      sink_hold = 1'b0;
+      wait_until(release_edge + RESET_SYNC_CYCLES + 1);
+      drain_logs();
+      if (lane_watch || lane_watch_seen != release_edge + RESET_SYNC_CYCLES)
+        error($sformatf("first lane beat after rst_n rose accepted in cycle %0d, expected %0d",
+                        lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
+      lane_watch = 1'b0;
+    end
+
+    wait_traffic_end(post, first_slot);
+    sb.finish_phase();
+    check_outcome();
+    end_checks();
+  endtask
+
+  // REGISTER CASE
+  int unsigned unmapped_probe[] = '{
+      'h030,
+      'h03C,
+      'h04C,
+      'h074,
+      'h07C,
+      REG_LANE_ERR_CNT + 4 * N_LANE,
+      'h0FC,
+      REG_LAYER + 'h14,
+      REG_LAYER + 5 * LAYER_STRIDE + 'h1C,
+      REG_LAYER + N_LAYER * LAYER_STRIDE,
+      REG_INV_DR + 4 * N_PAIR,
+      'hFFC,
+      REG_MS + 4 * N_MS,
+      'h3FFC,
+      REG_GEO + 'hC,
+      REG_GEO + 16 * (N_GEO - 1) + 'hC
+  };
+
+  task automatic run_apb_regs();
+    stimulus stim;
+    out_frame frames[$];
+    logic [31:0] status;
+    logic [31:0] data;
+    reg_info_t info;
+    int lowest;
+    int gap;
+    longint unsigned window_end;
+    stim = new;
+    if (!load_phase(stim_path, exp_path, stim, frames)) return;
+    watchdog_limit = cycle + run_length(stim) + 20000;
+
+    // Reset values, and every other low address refused
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access == ACCESS_NONE) apb.read(addr, data, 1'b1);
+      else if (addr != REG_SLOT_STATUS) reg_expect(addr, info.reset_value & info.read_mask);
+    end
+
+    // Refused accesses leave the registers unchanged
+    reg_write(REG_ID, 32'h0);
+    reg_write(REG_SLOT_STATUS, 32'hF1);
+    reg_write(REG_EVENT_CNT, 32'h5);
+    reg_write(REG_LANE_ERR_CNT + 4 * (N_LANE - 1), 32'h5);
+    reg_write(REG_HT_THRESH + 1, 32'h3);
+    apb.read(REG_HT_THRESH + 2, data, 1'b1);
+    foreach (unmapped_probe[i]) begin
+      reg_write(unmapped_probe[i], 32'h1);
+      apb.read(unmapped_probe[i], data, 1'b1);
+    end
+    reg_write(REG_HT_KR, 32'h1234, 4'b0111);
+    reg_write(REG_HT_KR, 32'h1234, 4'b1110);
+    reg_write(REG_HT_KR, 32'h1234, 4'b0000);
+    reg_write(REG_HT_THRESH, 0);
+    reg_write(REG_HT_THRESH, N_LAYER + 1);
+    reg_write(REG_MIN_LAYERS, 0);
+    reg_write(REG_MIN_LAYERS, 1);
+    reg_write(REG_MIN_LAYERS, N_LAYER + 1);
+    check_readback();
+    reg_expect(REG_ID, ID_VALUE);
+
+    // Legal edges and reserved bits
+    reg_write(REG_HT_THRESH, 1);
+    reg_write(REG_HT_THRESH, N_LAYER);
+    reg_write(REG_MIN_LAYERS, 2);
+    reg_write(REG_MIN_LAYERS, N_LAYER);
+    reg_write(REG_HT_KR, 32'hFFFF_FFFF);
+    reg_write(REG_CHI2_CUT, 32'hFFFF_FFFF);
+    reg_write(REG_LAYER + 2 * LAYER_STRIDE + LAYER_BEND_WIN, 32'hFFFF_FFFF);
+    reg_write(REG_BANK_OWNER1, 32'h0123_4567);
+    reg_write(REG_CTRL, 32'h6);
+    reg_write(REG_STATUS, 32'hFFFF_FFFF);
+    check_readback();
+    reg_expect(REG_STATUS, 32'h0);
+    reg_write(REG_HT_THRESH, 5);
+    reg_write(REG_MIN_LAYERS, 4);
+
+    // Traffic with a relock in a gap of empty slots, which leaves the output
+    // as the model gives it
+    gap = -1;
+    for (int i = 0; i + 1 < stim.slot.size() && gap < 0; i++)
+      if (stim.slot[i+1] - stim.slot[i] > 1) gap = i;
+    require(gap >= 0, "leave a gap of empty slots");
+    apply_config(stim, 1'b0);
+    sb.start_phase(frames);
+    first_slot = cycle + CONFIG_GAP;
+    stim.schedule(first_slot);
+    if (gap >= 0) begin
+      while (!verdict_done && timer.windows.size() <= gap) @(negedge clk);
+      window_end = timer.windows[gap].window_end();
+      // The tag is that of the last event whose lane status is final, at
+      // S + L_IN + T_CLOSE, and SLOT_STATUS may trail the lanes by 4 cycles.
+      wait_until(window_end + 1 + SLOT_STATUS_SETTLE);
+      reg_expect(REG_SLOT_STATUS, 32'h1 | (32'(gap) % 16) << SLOT_TAG_LSB, " inside traffic");
+      reg_write(REG_CTRL, (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+      wait_until(cycle + 4);
+      reg_expect(REG_SLOT_STATUS, (32'(gap) % 16) << SLOT_TAG_LSB, " after CTRL.RELOCK");
+      if (cycle >= window_end + 2 * EVENT_PERIOD)
+        error("bench: relock check ran into the next event");
+    end
+    wait_traffic_end(stim, first_slot);
+    sb.finish_phase();
+    end_checks();
+
+    // STATUS write-one-to-clear and irq
+    apb.read(REG_STATUS, status);
+    if (status == 0) begin
+      error("stimulus of apb_regs set no STATUS bit");
+      return;
+    end
+    lowest = 0;
+    while (!status[lowest]) lowest++;
+    reg_write(REG_IRQ_EN, 32'h1 << lowest);
+    check_irq(1'b1);
+    reg_write(REG_STATUS, 32'h0);
+    reg_expect(REG_STATUS, status, " after writing 0");
+    reg_write(REG_STATUS, 32'h1 << lowest);
+    status[lowest] = 1'b0;
+    reg_expect(REG_STATUS, status, " after clearing one bit");
+    check_irq(1'b0);
+    reg_write(REG_IRQ_EN, STATUS_MASK);
+    check_irq(status != 0);
+    reg_write(REG_STATUS, 32'hFFFF_FFFF);
+    reg_expect(REG_STATUS, 32'h0, " after clearing all bits");
+    check_irq(1'b0);
+    reg_write(REG_IRQ_EN, 32'h0);
+
+    // Counter clear
+    reg_write(REG_CTRL, (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_CNT_CLR_BIT));
+    reg_expect(REG_CTRL, 32'h1);
+    check_counters();
+  endtask
+
+
+  task automatic check_irq(bit value);
+    longint unsigned written;
+    written = apb.done_cycle;
+    wait_until(written + IRQ_DELAY);
+    if (irq !== value) error($sformatf("irq %0d two cycles after a register write, expected %0d",
+                                       irq, value));
+  endtask
+
+  // CASE SELECTION
+  function automatic bit stim_case(string name);
+    string names[] = '{
+        "empty_event",
+        "single_muon",
+        "multi_muon",
+        "full_rate",
+        "fit_accuracy",
+        "back_to_back",
+        "mixed_layers_stall",
+        "lane_id_mismatch",
+        "skew8",
+        "skew9",
+        "crc_error",
+        "cand_cap",
+        "geo_banks",
+        "record_fifo_stall",
+        "random_init",
+        "overlap_stubs",
+        "equal_qpt_pair",
+        "phi_edge",
+        "qpt_edges",
+        "missing_lane_phase",
+        "late_lane_50",
+        "long_stall"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string without_hex(string path);
+    if (path.len() > 4 && path.substr(path.len() - 4, path.len() - 1) == ".hex")
+      return path.substr(0, path.len() - 5);
+    return path;
+  endfunction
+
+  task automatic run_case();
+    string base;
+    if (!$value$plusargs("case=%s", case_name)) begin
+      case_name = "unnamed";
+      error("no +case=<name> given");
+      return;
+    end
+    if (case_name == "apb_back_to_back") apb.gap_cycles = 0;
+    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
+    base = without_hex(stim_path);
+    if (!$value$plusargs("exp=%s", exp_path)) exp_path = {base, ".exp"};
+    if (!$value$plusargs("out=%s", out_path)) out_path = {base, "_tracks.out"};
+    if (!$value$plusargs("stim2=%s", post_stim_path)) post_stim_path = {base, "_post.hex"};
+    if (!$value$plusargs("exp2=%s", post_exp_path)) post_exp_path = {base, "_post.exp"};
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 200000;
+    if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
+        && case_name != "reset_dp"
+        && case_name != "reset_mid_frame" && case_name != "reset_apb") begin
+      error($sformatf("unknown case %s", case_name));
+      return;
+    end
+    if (stim_path == "") begin
+      error($sformatf("case %s needs +stim=<file>", case_name));
+      return;
+    end
+    sink.open(out_path);
+    note($sformatf("case %s, stimulus %s, expected %s, received %s", case_name, stim_path,
+                   exp_path, out_path));
+
+    power_up();
+    if (case_name == "apb_regs" || case_name == "apb_back_to_back") run_apb_regs();
+    else if (case_name == "reset_dp") run_reset(RESET_DATAPATH);
+    else if (case_name == "reset_mid_frame") run_reset(RESET_MID_FRAME);
+    else if (case_name == "reset_apb") run_reset(RESET_REGISTERS);
+    else run_stim_case();
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    error_count = 0;
+    first_error = "";
+    verdict_done = 1'b0;
+    lane_flush = '{default: 1'b0};
+    sink_mode = SINK_READY;
+    sink_stall_left = 0;
+    sink_hold = 1'b0;
+    sink_last_low = 0;
+    sink_ever_low = 1'b0;
+    stall_cycles = 0;
+    lane_watch = 1'b0;
+    watchdog_limit = 200000;
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    bench_reset = 1'b1;
+    apb.idle();
+    // One idle cycle between APB transfers, except in apb_back_to_back, which
+    // holds psel from one access phase into the next setup phase.
+    if (!$value$plusargs("apb_gap=%d", apb.gap_cycles)) apb.gap_cycles = 1;
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    sink.seed(seed);
+    timer = new;
+    sb = new(timer);
+    run_case();
+    verdict();
+  end
+
+endmodule

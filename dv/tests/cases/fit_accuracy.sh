@@ -1,0 +1,5 @@
+#!/usr/bin/env bash
+set -euo pipefail
+dir=$1
+python3 model/toysim.py --events 100 --seed 11 --muons 1 --noise 300 --out "$dir/stim.hex"
+python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"

@@ -1,0 +1,5 @@
+#!/usr/bin/env bash
+set -euo pipefail
+dir=$1
+python3 model/toysim.py --events 20 --seed 2 --muons 10 --noise 300 --out "$dir/stim.hex"
+python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"

@@ -1,0 +1,5 @@
+#!/usr/bin/env bash
+set -euo pipefail
+dir=$1
+python3 model/toysim.py --events 30 --seed 14 --muons 5 --noise 100 --overlap --out "$dir/stim.hex"
+python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
