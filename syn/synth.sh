@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+set -u -o pipefail
+
+top=${1:-mtf_top}
+list=${2:-rtl/mtf_top.f}
+root=$(pwd)
+work=${SYNTH_BUILD:-build/synth}/$top
+reports=$work/reports/ihp-sg13g2/$top/base
+
+fail() {
+  echo "FAIL synth $top ($1)"
+  shift
+  printf '  %s\n' "$@"
+  exit 1
+}
+
+orfs() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
+    MTF_FILE_LIST="$root/$list" WORK_HOME="$root/$work" NUM_CORES="${NUM_CORES:-3}" "$@"
+}
+
+[ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the flow"
+[ -d "${PDK_ROOT:-}/ihp-sg13g2" ] || fail "PDK_ROOT does not hold ihp-sg13g2"
+[ -f "$list" ] || fail "$list missing"
+missing=$(sed -n 's|^\(rtl/[A-Za-z0-9_]*\.v\)$|\1|p' "$list" | while read -r file; do
+  [ -f "$file" ] || echo "$file"
+done)
+[ -z "$missing" ] || fail "files of $list missing" $missing
+
+# SYNTHESIS
+mkdir -p "$work"
+orfs clean_synth > /dev/null 2>&1
+if ! orfs synth > "$work/synth.log" 2>&1; then
+  fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
+fi
+
+# TIMING
+if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
+  > "$work/timing.log" 2>&1; then
+  fail "timing, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"
+fi
+
+grep '^GROUP ' "$work/timing.log" | sed 's/^GROUP /  /' > "$work/summary.txt"
+[ -s "$work/summary.txt" ] || fail "no timing summary in $work/timing.log"
+
+verdict=$(grep -m 1 '^VERDICT ' "$work/timing.log" | cut -d' ' -f2)
+case "$verdict" in
+  PASS) echo "PASS synth $top" ;;
+  FAIL) echo "FAIL synth $top (setup slack below zero at the slow corner, see $reports/timing.rpt)" ;;
+  *) fail "no timing verdict in $work/timing.log" ;;
+esac
+cat "$work/summary.txt"
+[ "$verdict" = PASS ]

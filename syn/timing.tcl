@@ -1,0 +1,93 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report $::env(REPORTS_DIR)/timing.rpt
+
+# RESET SOURCES
+# Before placement the reset trees are not built, so the reset sources are cut
+# from the timing graph and only data paths are timed here. The layout times
+# the buffered resets with the constraint file alone.
+set reset_ports [get_ports -quiet {rst_n presetn frame_rst_n}]
+set reset_cells [get_cells -quiet *reset_sync*]
+if {[llength $reset_ports]} {
+  set_disable_timing $reset_ports
+}
+if {[llength $reset_cells]} {
+  set_disable_timing $reset_cells
+}
+
+# ELECTRICAL REPAIR
+# The synthesized netlist has no buffer trees, so a wide fanout would read as
+# a slow logic path. Replace the synthesis buffers and repair slew,
+# capacitance and fanout as the floorplan and placement steps will.
+remove_buffers
+repair_design -pre_placement
+
+# SIZE
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cell_count 0
+set cell_area 0.0
+set macro_count 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macro_count
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cell_count
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts [format "GROUP size: %d cells (%.0f um^2), %d macros (%.0f um^2)" \
+  $cell_count $cell_area $macro_count $macro_area]
+
+# PATH GROUPS
+group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
+group_path -name in2reg -from [all_inputs -no_clocks]
+group_path -name reg2out -to [all_outputs]
+
+# REPORT
+set groups {clk in2reg reg2out in2out}
+set verdict PASS
+set out [open $report w]
+puts $out "Reset ports cut: [llength $reset_ports], reset synchronizer cells cut: [llength $reset_cells]"
+close $out
+
+foreach group $groups {
+  set name [expr {$group == "clk" ? "reg2reg" : $group}]
+  set paths [find_timing_paths -path_delay max -scenes slow -path_group $group \
+    -group_path_count 1 -sort_by_slack]
+  if {![llength $paths]} {
+    puts "GROUP $name: no paths"
+    if {$name == "reg2reg"} {
+      set verdict FAIL
+    }
+    continue
+  }
+  set path [lindex $paths 0]
+  set slack [get_property $path slack]
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "GROUP %s: worst setup slack %.3f ns (slow), %s -> %s" $name $slack $start $end]
+  if {$name == "reg2reg" && $slack < 0} {
+    set verdict FAIL
+  }
+  report_checks -path_delay max -scenes slow -path_group $group -group_path_count 1 \
+    -fields {fanout cap slew} >> $report
+  report_checks -path_delay max -scenes slow -path_group $group -group_path_count 40 \
+    -endpoint_path_count 1 -slack_max 0 -format end >> $report
+}
+
+set hold_paths [find_timing_paths -path_delay min -scenes fast -group_path_count 1 -sort_by_slack]
+if {[llength $hold_paths]} {
+  set path [lindex $hold_paths 0]
+  puts [format "GROUP hold: worst hold slack %.3f ns (fast, ideal clock), %s -> %s" \
+    [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+  report_checks -path_delay min -scenes fast -group_path_count 1 -fields {fanout cap slew} >> $report
+}
+
+puts "VERDICT $verdict"
