@@ -1,0 +1,32 @@
+[options]
+mode bmc
+depth 160
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+hierarchy -top kf_retire_prop
+cutpoint -blackbox
+prep -top kf_retire_prop
+flatten
+opt -full
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+select -set coi t:$check t:$assert %u t:$assume %u %ci*
+delete @coi %n
+opt_clean
+
+[files]
+rtl/mtf_defs.vh
+rtl/mtf_kf_recip_table.vh
+rtl/mtf_ram_1r1w.v
+rtl/mtf_kf_recip.v
+rtl/mtf_kf_update.v
+rtl/mtf_kf_prep.v
+rtl/mtf_kf_engine.v
+rtl/mtf_kf.v
+formal/kf_retire_prop.sv
