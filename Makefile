@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
-VERILATOR_JOBS ?= 2
+VERILATOR_JOBS ?= $(shell nproc)
 SEED ?= 1
 RUN_TIMEOUT ?= 300
 
@@ -15,6 +15,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 .PHONY: all lint test elab clean top-build model-none top-none lint-none
 all: lint test elab
+
+# Known issues: failing checks listed in README.md. They still run and print
+# KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
+KNOWN_FAIL :=
 
 # Run a bench, then print its verdict: $(call run_bench,name,log,command).
 # It passes when it exits 0, prints a line starting with PASS, and prints no
@@ -26,6 +30,8 @@ elif [ $$rc -ne 0 ]; then why="exit $$rc"; \
 elif grep -q -E '^FAIL|%(Error|Fatal)' $(2); then why="error reported"; \
 elif ! grep -q '^PASS' $(2); then why="no verdict"; \
 else echo "PASS $(1)"; exit 0; fi; \
+if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then \
+  echo "KNOWN-FAIL $(1) ($$why, see $(2); listed in README.md)"; exit 0; fi; \
 echo "FAIL $(1) ($$why, see $(2))"; \
 grep -m 5 -E '^FAIL|%(Error|Fatal)' $(2) | sed 's/^/  /'; exit 1
 endef
@@ -84,6 +90,7 @@ UNIT_TESTS += kf
 UNIT_TESTS += ht
 
 TOP_CASES :=
+include dv/cases.mk
 
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   --build-jobs $(VERILATOR_JOBS) -Irtl syn/lint.vlt
@@ -160,15 +167,53 @@ elab:
 # The OpenROAD flow in $(FLOW_HOME) synthesizes SYNTH_TOP from the Verilog
 # files of SYNTH_LIST for IHP SG13G2, with the RAM wrappers on SRAM macros, and
 # times the netlist at the slow corner. It passes when setup slack on
-# register-to-register paths is not negative. It builds in build/synth/<top>/
-# and is not part of CI.
+# register-to-register paths is not negative. It builds in
+# $(SYNTH_BUILD)/<top>/ and is not part of CI.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
+SYNTH_BUILD ?= build/synth
 SYNTH_CORES ?= 3
 
 .PHONY: synth
 synth:
-	@NUM_CORES=$(SYNTH_CORES) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
+	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
+
+# FORMAL
+# Each formal/<proof>.sby runs from the repository root into
+# build/formal/<proof>/ (build/formal/<proof>_<task>/ for a file with tasks).
+# A proof passes only when every task ends with DONE (PASS). FAIL, UNKNOWN
+# (an undecided induction), ERROR and a time-out all fail it. Engine, mode
+# and depth are in the .sby file.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 1200
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+
+.PHONY: formal formal-none
+formal: $(or $(addprefix formal/,$(FORMAL_PROOFS)),formal-none)
+
+formal/%:
+	@mkdir -p build/formal; log=build/formal/$*.log; rc=0; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix build/formal/$* formal/$*.sby > $$log 2>&1 || rc=$$?; \
+	status=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $$log | sort -u | tr '\n' ' '); \
+	if [ $$rc -eq 124 ]; then why="timeout after $(FORMAL_TIMEOUT) s"; \
+	elif [ $$rc -eq 0 ] && [ "$$status" = "PASS " ]; then echo "PASS formal/$*"; exit 0; \
+	elif [ -n "$$status" ]; then why="$${status% }"; else why="exit $$rc"; fi; \
+	echo "FAIL formal/$* ($$why, see $$log)"; \
+	grep -m 5 -E 'failed assertion|ERROR:|error:' $$log | sed 's/^/  /'; exit 1
+
+formal-none:
+	@echo "FAIL formal (no formal/*.sby)"; exit 1
+
+# ACCURACY
+# The model alone against the double-precision fit: 10,000 toy muons from 3 to
+# 100 GeV/c without noise, and 1,000 events of one muon and 300 noise stubs.
+.PHONY: accuracy
+accuracy:
+	@mkdir -p build/accuracy
+	$(PYTHON) model/toysim.py --events 10000 --seed 11 --muons 1 --noise 0 --out build/accuracy/mu.hex
+	$(PYTHON) model/compare.py build/accuracy/mu.hex - --double
+	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
+	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
 clean:
 	rm -rf build/lint build/model build/unit build/top build/elab build/ci

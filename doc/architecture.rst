@@ -44,7 +44,8 @@ Units and boundaries
        release (missing or mismatched) are not sent.
    * - link_rx
      - stub_buf, regs
-     - At close: tag, reference IDs and the status code of every lane
+     - At close (``S_F + T_CLOSE - 1``): tag, reference IDs and the status
+       code of every lane
    * - stub_fmt
      - stub_buf, ht
      - Per lane one formatted stub per cycle (phi, r, z, Hough increment,

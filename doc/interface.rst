@@ -17,7 +17,9 @@ Ports
 -----
 
 There is one clock. All inputs are sampled and all outputs change on the
-rising edge of ``clk``.
+rising edge of ``clk``. The logic outside the block may use 30 % of the clock
+period (3.75 ns) on every input before the edge and on every output after it,
+so every port should be registered close to the block on the other side.
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +294,9 @@ type. Frames are never reordered, interleaved or repeated.
 The header is presented in cycle ``S + D_OUT`` with ``D_OUT = 274``, whatever
 the event holds, as long as the previous frame has ended. With ``tready`` high
 the tracks follow on consecutive cycles and the trailer after them, so the
-last track of an event leaves by ``S + D_OUT + 24``.
+last track of an event leaves by ``S + D_OUT + 24``. A header that leaves
+after its due cycle, behind a stalled frame, may be followed by one idle
+cycle before its first track.
 
 .. list-table:: Header beat, ``tuser = 1``
    :header-rows: 1
@@ -540,7 +544,8 @@ ignore writes.
      - ``SLOT_STATUS``
      - RO
      - 0
-     - ``[0] LOCKED``, ``[7:4]`` tag of the last released event
+     - ``[0] LOCKED``, ``[7:4]`` tag of the last event whose lane status is
+       final. Both follow the lane logic with a delay of at most 4 cycles.
    * - ``0x050``
      - ``EVENT_CNT``
      - RO
@@ -778,10 +783,14 @@ their values, so a run can restart without reloading the tables.
 above. It also holds the datapath in reset, so it has every effect of
 ``rst_n`` as well. Table contents are never reset.
 
-Both resets pass through a two-flop synchronizer. The block leaves reset in
-the third cycle after the reset input is first sampled high. In that cycle,
-and not before, ``s_axis_tready`` rises and the APB slave can complete a
-transfer (``pready`` is low in reset). ``m_axis_tvalid`` is low in reset.
+Both resets pass through a two-flop synchronizer. Let ``E0`` be the first
+rising edge of ``clk`` at which the reset input is sampled high. The
+synchronized reset rises just after the next edge, ``E1``, and the logic
+behind the ports leaves reset at the edge after that, ``E2``. So
+``s_axis_tready`` is high, and ``pready`` can be high, from just after ``E1``
+on, and the first transfer that can complete does so at ``E2``, the first edge
+at which the logic is out of reset. Before that ``s_axis_tready`` and
+``pready`` are low. ``m_axis_tvalid`` is low in reset.
 
 After a datapath reset every lane discards beats until its next header, the
 slot timer is unlocked, and the event tag restarts at 0. No event released
