@@ -40,6 +40,10 @@ def read_defs():
                               lambda m: str(int(m.group(2).replace("_", ""),
                                                 {"b": 2, "h": 16, "d": 10}[m.group(1)])), expr)
                 expr = expr.replace("/", "//")
+                ternary = re.match(r"(.+?)\?(.+):(.+)", expr)
+                if ternary:
+                    cond, then, other = ternary.groups()
+                    expr = f"({then}) if ({cond}) else ({other})"
                 values[name] = eval(expr, dict(namespace), dict(values))
     return values
 
