@@ -83,9 +83,10 @@ its name unless a plusarg names them:
      - 1
      - Seed of the random ``tready`` pattern
    * - ``+apb_gap``
-     - 0
-     - Idle cycles between APB transfers. At 0 every transfer's setup phase
-       follows the previous access phase with ``psel`` held high
+     - 1
+     - Idle cycles between APB transfers. At 0, the default of
+       ``apb_back_to_back``, every transfer's setup phase follows the
+       previous access phase with ``psel`` held high
    * - ``+trace``
      - off
      - Prints every lane header and trailer accepted and every output beat
@@ -221,26 +222,13 @@ Test plan
 ---------
 
 Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
-checkers. In the default run every case stops at configuration on issue 2.
-The status below is from the latest run in this tree with ``+apb_gap=1``,
-which gets the configuration through, and lists the issues each case meets
-then. Apart from these issues, every frame, header time, latency, counter
-and register matched. The open issues are:
-
-1. ``s_axis_tready`` and ``pready`` rise in the second cycle after a reset
-   input is first sampled high, one cycle before the specification allows,
-   and a lane beat or APB transfer waiting there completes one cycle early.
-2. APB transfers issued back to back (``psel`` held high from an access
-   phase into the next setup phase) are lost: a write has no effect and a
-   read returns the data of the previous read.
-3. ``SLOT_STATUS`` lags the port timeline: 2 cycles after the header window
-   of the event with tag 5 closed it reads tag 3, and after ``CTRL.RELOCK``
-   outside any window it still reads ``LOCKED``.
-4. When a header follows a truncated trailer later than its due cycle, a
-   one-cycle gap comes between the header and its first track.
-5. With records held from ``S + 46``, a stall of 10 slots drops one event,
-   as the specification allows, while the case asks for no drop. The case
-   or the specification must change.
+checkers, from random flop values. The APB bus model leaves one idle cycle
+between transfers, except in ``apb_back_to_back``. The status column is from
+the last run of ``.ci/run`` on a clean clone. ``apb_back_to_back`` fails:
+APB transfers issued back to back (``psel`` held high from an access phase
+into the next setup phase) are lost in the top-level bench, a write has no
+effect and a read returns the data of the previous read. The same bus model
+against ``mtf_regs`` alone completes such transfers, so the cause is open.
 
 .. list-table::
    :header-rows: 1
@@ -253,94 +241,97 @@ and register matched. The open issues are:
      - Hand-written stimulus of three events without stubs: missing lanes, a
        lane 3 cycles late, an empty slot, idle tokens. Header, trailer, tags
        and timing
-     - Fails on 1 only
+     - Passes
    * - ``single_muon``
      - One muon per event, no noise
-     - Fails on 1 only
+     - Passes
    * - ``multi_muon``
      - 10 muons and 300 noise stubs per event
-     - Fails on 1 only
+     - Passes
    * - ``full_rate``
      - 1,000 events of 384 stubs in consecutive slots, no drop, latency
-     - Fails on 1 only
+     - Passes
    * - ``fit_accuracy``
      - 100 single-muon events, then ``model/compare.py`` on the received
        tracks; any sample with ``STIM=``
-     - Fails on 1 only; ``model/compare.py`` passes
+     - Passes
    * - ``back_to_back``
      - Events in consecutive slots with different candidates
-     - Fails on 1 only
+     - Passes
    * - ``mixed_layers_stall``
      - 4-, 5- and 6-layer fits at full load with random short ``tready``
        stalls
-     - Fails on 1 only
+     - Passes
    * - ``lane_id_mismatch``
      - Wrong event ID on lane 0 and on lane 6, wrong bunch ID on lane 9
-     - Fails on 1 only
+     - Passes
    * - ``skew8``
      - Two lanes skewed by 8 cycles, no late frame
-     - Fails on 1 only
+     - Passes
    * - ``skew9``
      - A lane skewed by 9 cycles: late frames, lane ``MISSING``
-     - Fails on 1 only
+     - Passes
    * - ``crc_error``
      - CRC errors on two lanes; the model gives the same tracks as with
        those lanes removed
-     - Fails on 1 only
+     - Passes
    * - ``cand_cap``
      - 1,000 events with 24 candidates each, no fit dropped
-     - Fails on 1 only
+     - Passes
    * - ``geo_banks``
      - All 16 geometry banks owned, a stub on a foreign bank per event
        dropped and counted
-     - Fails on 1 only
+     - Passes
    * - ``record_fifo_stall``
      - ``tready`` low for 2 cycles, one slot and 8 slots: every event once,
        in order, none dropped
-     - Fails on 1, 4 and 5
+     - Passes
    * - ``random_init``
      - Two events right after power-up and configuration
-     - Fails on 1 only
+     - Passes
    * - ``overlap_stubs``
      - Muons through the phi overlap of one layer
-     - Fails on 1 only
+     - Passes
    * - ``equal_qpt_pair``
      - A muon pair of opposite charge with equal ``|q/pT|`` and mirrored
        phi0. The fitted ``|QPT|`` of the two tracks differ, so the ``|QPT|``
        tie-break of the track order is not reached
-     - Fails on 1 only
+     - Passes
    * - ``phi_edge``
      - Muons within one bin of the owned phi0 range
-     - Fails on 1 only
+     - Passes
    * - ``qpt_edges``
      - Tracks near q/pT zero and at the edge of the array
-     - Fails on 1 only
+     - Passes
    * - ``missing_lane_phase``
      - A lane missing in one event; later headers keep ``S + D_OUT``
-     - Fails on 1 only
+     - Passes
    * - ``late_lane_50``
      - A lane 50 cycles late in one event: only that lane flagged, no extra
        event
-     - Fails on 1 only
+     - Passes
    * - ``reset_mid_frame``
      - ``rst_n`` while a frame is stalled: abort trailer before the next
        header
-     - Fails on 1 only; abort trailer and later frames match
+     - Passes
    * - ``reset_dp``
      - ``rst_n`` alone in mid-traffic, lane beat in the first cycle after it
-     - Fails on 1 only; abort trailer and later frames match
+     - Passes
    * - ``reset_apb``
      - ``presetn`` alone in mid-traffic, APB transfer in the first cycle
        after it, tables kept
-     - Fails on 1 only; registers reset, tables kept
+     - Passes
    * - ``apb_regs``
      - Reset values, refused accesses, reserved bits, legal ranges, readback,
        ``CTRL.RELOCK`` in a gap of three empty slots, counters, ``STATUS``
        write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``
-     - Fails on 1 and 3
+     - Passes
+   * - ``apb_back_to_back``
+     - ``apb_regs`` with APB transfers back to back
+     - Fails, listed as a known issue
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
-     - Fails on 1 only
+     - Passes
 
 Formal
 ------
@@ -399,6 +390,94 @@ nothing beyond them.
        with the event's tag, in order. The count is at most ``N_CAND`` and
        overflow comes only with a full set. No cell (column, bin) appears
        twice in a set.
-     - abc bmc3, bmc, depth 112
+     - abc bmc3, bmc, depth 150
      - PASS
      - 2 min
+   * - ``event_once``
+     - ``mtf_out``, fed by the record schedule that ``stub_buf_banks``
+       proves and by the marker schedule of the cut units between. Headers
+       come in tag order, each tag the previous one plus one plus the
+       header's ``DROPPED``. A frame is a header, its tracks and a trailer
+       with ``tlast``, the trailer carries the header's tag and counts the
+       tracks sent, and frames never interleave. With ``tready`` high since
+       reset, the header of every event is on the port in cycle
+       ``S + D_OUT`` and not before, its tracks follow on consecutive cycles
+       and its trailer right after them.
+     - abc bmc3, bmc, depth 310 with ``tready`` high and depth 240 with any
+       ``tready``
+     - PASS
+     - 9 min
+
+The depths are chosen to cover whole event lifetimes. In ``ht_readout_once``
+the third event, the first to reuse a Hough page, has its candidate set
+checked by cycle 150. In ``event_once`` the run with ``tready`` high sees the
+frames of three events, and the run with any ``tready`` sees the first frame
+under every stall pattern.
+
+Inputs and cuts
+~~~~~~~~~~~~~~~
+
+Each wrapper assumes only what the architecture notes give the unit's
+inputs:
+
+- Event starts (``S_F``, rz_filter markers, records) are at least
+  ``EVENT_PERIOD`` cycles apart, with tags counted up by one.
+- Formatted stubs come in the stub window, ``S_F`` to ``S_F + T_STUB_CLOSE``.
+  The close of the latest event comes at ``S_F + T_CLOSE - 1`` with its tag,
+  and the good-lane mask at ``S_F + T_CLOSE``.
+- The jobs of an event follow its marker, one candidate per cycle in rank
+  order for at most ``N_CAND`` cycles, with fit ID ``{rank, combination}``
+  and combination 1 only next to combination 0. The event flags on the
+  marker have ``FIT_DROP`` clear.
+- ``HT_THRESH`` is constant and in its legal range.
+
+The proofs of single events pick the event, and the stub or job within it,
+by free inputs that the solver chooses, so a pass holds for every event.
+Three abstractions are used:
+
+- ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
+  the window-valid bit and the overlap bit) with the stored one, which keeps
+  the other RAM bits out of the proof. The RAM stores every bit alike.
+- ``kf_retire`` reads ``mtf_kf_update`` as a black box and cuts it, so its
+  outputs are free in every cycle, as the architecture notes require.
+- ``event_once`` replaces the chain from the lane release to the record by
+  the record schedule that ``stub_buf_banks`` proves, and ``mtf_ht`` to
+  ``mtf_track_sel`` by their marker schedule, with free track counts,
+  flags and track beats. Records come on one slot grid from reset, so a
+  relock is not covered. Without the grid the run stayed at the first
+  header check for more than five minutes and was stopped.
+
+A proof under contradictory assumptions would pass without checking
+anything, so each set of assumptions was checked once by hand for the
+scenarios that matter. Cover statements on ``stub_buf_banks`` reached a fill
+during a replay, the reuse of a bank by the fourth event (step 110) and a
+replayed stub with data. For ``ht_readout_once`` and ``event_once`` an added
+assertion that must fail did fail: a full candidate set of the third event,
+and a trailer of a frame with two tracks for the second event. These checks
+are not part of ``make formal``.
+
+Known failures
+~~~~~~~~~~~~~~
+
+``kf_retire`` fails ``retire_latency`` at step 100. A marker comes in cycle
+1, two jobs in cycle 2, and both engines start in cycle 3, so both results
+are due in cycle 99. None comes, because ``mtf_kf_engine`` takes the valid
+of its last round (``f1_valid``) and its state write-back from the
+``out_valid`` and ``out_hit`` outputs of ``mtf_kf_update``, which are free
+when the update is cut. The engine already carries its own copy of the
+entry valid and the last-round flag (``ent_valid``, ``ent_last``), so it can
+retire from those.
+
+Concurrent twins
+~~~~~~~~~~~~~~~~
+
+Every property is also written as concurrent SVA in
+``dv/checkers/mtf_formal_props.sv``, bound into ``mtf_stub_buf``,
+``mtf_ht``, ``mtf_kf`` and ``mtf_top`` and listed in
+``dv/checkers/checkers.f``. The twins check every event instead of a picked
+one: a shadow store for the stub buffer and a job scoreboard for the Kalman
+unit. The job checks hold for the input schedule above and switch off, with
+a note in the log, when a bench breaks it (the overload segment of the
+``kf`` unit bench). The twins passed in the ``kf`` and ``ht`` unit benches
+and in the ``empty_event``, ``single_muon`` and ``multi_muon`` top-level
+cases with ``+apb_gap=1``, built with them added.
