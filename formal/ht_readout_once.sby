@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 112
+depth 150
 
 [engines]
 abc bmc3

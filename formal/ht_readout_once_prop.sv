@@ -138,7 +138,7 @@ module ht_readout_once_prop (
       logic [COL_W+BIN_W-1:0] first_cell;
       logic [COL_W+BIN_W-1:0] second_cell;
 
-      assign first_cell = m_cand_data[first*CREC_W+CR_COL_LSB+:COL_W+BIN_W];
+      assign first_cell  = m_cand_data[first*CREC_W+CR_COL_LSB+:COL_W+BIN_W];
       assign second_cell = m_cand_data[second*CREC_W+CR_COL_LSB+:COL_W+BIN_W];
 
       cell_once :

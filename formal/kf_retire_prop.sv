@@ -133,7 +133,7 @@ module kf_retire_prop (
 
   // MARKERS OUT, EXACTLY ONCE AND IN ORDER
   logic [KEV_DELAY:1] jev_hist_reg;
-  logic [TAG_W-1:0] jev_tag_hist_reg[1:KEV_DELAY];
+  logic [  TAG_W-1:0] jev_tag_hist_reg[1:KEV_DELAY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -126,11 +126,11 @@ module mtf_formal_stub_buf_props (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_index <= 0;
-      good_index <= 0;
+      fill_index   <= 0;
+      good_index   <= 0;
       record_index <= 0;
       replay_index <= 0;
-      since_start <= 2 * EVENT_PERIOD;
+      since_start  <= 2 * EVENT_PERIOD;
       since_replay <= N_STUB;
     end else begin
       if (s_fs_start) begin
@@ -372,10 +372,10 @@ module mtf_formal_kf_props (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      jev_hist <= '0;
+      jev_hist   <= '0;
       start_hist <= '0;
     end else begin
-      jev_hist <= {jev_hist[KEV_DELAY-1:1], s_jev_valid};
+      jev_hist   <= {jev_hist[KEV_DELAY-1:1], s_jev_valid};
       start_hist <= {start_hist[RETIRE-1:1], st_valid_reg};
     end
     jev_tag_hist <= {jev_tag_hist[KEV_DELAY-1:1], s_jev_tag};
@@ -452,7 +452,7 @@ module mtf_formal_kf_props (
       now <= now + 1;
       if (s_jev_valid) begin
         marker_time[s_jev_tag] = now;
-        drop_flag[s_jev_tag] = 1'b0;
+        drop_flag[s_jev_tag]   = 1'b0;
       end
       if (m_kev_valid) drop_flag[m_kev_tag] = m_kev_flags[EVF_FIT_DROP_BIT];
 
@@ -493,7 +493,7 @@ module mtf_formal_kf_props (
       for (int lane = 0; lane < N_COMB; lane++) begin
         if (s_job_valid[lane]) begin
           jobs.push_back('{s_job_tag, s_job_data[lane*JOB_W+JB_FIT_ID_LSB+:FIT_ID_W], now,
-                           marker_time[s_job_tag]});
+                         marker_time[s_job_tag]});
         end
       end
     end
