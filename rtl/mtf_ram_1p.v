@@ -90,8 +90,8 @@ module mtf_ram_1p #(
 `ifdef MTF_IHP_MACRO
   // MACRO TILES
   // A write leaves rdata unchanged here, where the model returns the old
-  // word. No user reads rdata after a write, and a read-first macro port
-  // would need a second access.
+  // word, so users must not rely on rdata after a write. A read-first macro
+  // port would need a second access.
   generate
     if (KIND != KIND_FLOPS) begin : g_macro
       localparam integer MACRO_DEPTH = kind_depth(KIND);
