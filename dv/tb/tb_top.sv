@@ -623,7 +623,7 @@ module tb_top;
     return 0;
   endfunction
 
-  // MODEL-CHECKED CASE
+  // CASE CHECKED AGAINST THE MODEL
   task automatic run_stim_case();
     stimulus stim;
     out_frame frames[$];
