@@ -88,8 +88,9 @@ arguments that its `fit_accuracy` rule passes, and then `model/compare.py`.
 Synthesis for IHP SG13G2 at 80 MHz (`make synth SYNTH_TOP=<unit>` on a file
 list of the unit, slow corner, before placement) has been run on some units
 only. The worst register-to-register setup slack was +4.67 ns for
-`mtf_link_rx` and +5.34 ns for `mtf_stub_fmt` (88,210 cells and 32 SRAM
-macros), and -1.77 ns for `mtf_out`. The whole block has not been
+`mtf_link_rx`, +5.34 ns for `mtf_stub_fmt` (88,210 cells and 32 SRAM
+macros), +7.41 ns for `mtf_stub_collect`, +4.49 ns for `mtf_rz_filter`, and
+-1.77 ns for `mtf_out`. The whole block has not been
 synthesized, and `make pnr` does not exist yet (see the known issues).
 
 ## Known issues
@@ -103,10 +104,10 @@ its reason.
   bus model against `mtf_regs` alone passes back-to-back transfers, so the
   cause is not found yet. Every other case leaves one idle cycle between APB
   transfers.
-- Timing at 80 MHz is not shown. `mtf_out` misses by 1.77 ns, and
-  `mtf_stub_collect` and `mtf_ht` fail on unbuffered nets of 600 to 30,000
-  loads in the pre-placement timing run. `mtf_ht` was restructured after its
-  run and not synthesized again. Synthesis of `mtf_kf`, `mtf_regs` and the
+- Timing at 80 MHz is not shown for the whole block. `mtf_out` misses by
+  1.77 ns, and `mtf_ht` failed on unbuffered nets of up to 24,577 loads in the
+  pre-placement timing run; it was restructured after that run and not
+  synthesized again. Synthesis of `mtf_kf`, `mtf_regs` and the
   whole `mtf_top` did not complete, the last because a memory above the
   flow's 4,096-bit limit is not yet mapped to SRAM macros.
 - `make pnr` (the OpenROAD flow to routed layout, and the gate-level test
