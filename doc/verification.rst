@@ -344,10 +344,10 @@ notes and states the properties as clocked one-expression assertions, with
 helper registers for the history. The unit starts from arbitrary flop values
 and is reset in the first cycle. ``make formal`` runs every
 ``formal/<proof>.sby`` into ``build/formal/<proof>/`` and prints
-``PASS formal/<proof>`` only when SymbiYosys ends with ``DONE (PASS)``. An
-undecided induction, an error or the time-out of ``FORMAL_TIMEOUT`` seconds
-(1200 by default) fails the proof. The target is not yet part of the CI
-script.
+``PASS formal/<proof>`` only when SymbiYosys ends every task with
+``DONE (PASS)``. An undecided induction, an error or the time-out of
+``FORMAL_TIMEOUT`` seconds (1200 by default) fails the proof. The target is
+not yet part of the CI script.
 
 A ``prove`` run is a k-induction and holds for every reachable state. A
 ``bmc`` run holds for the stated number of cycles after reset and says
@@ -372,7 +372,7 @@ nothing beyond them.
        counts the stubs of the good lanes.
      - smtbmc yices, prove, k-induction depth 4
      - PASS
-     - 22 s
+     - 15 s
    * - ``kf_retire``
      - ``mtf_kf`` with ``mtf_kf_update`` cut, its outputs free. The marker
        leaves ``T_FIT_DEADLINE - T_JEV`` cycles after it came, with its tag.
@@ -392,7 +392,7 @@ nothing beyond them.
        twice in a set.
      - abc bmc3, bmc, depth 150
      - PASS
-     - 2 min
+     - 1.5 min
    * - ``event_once``
      - ``mtf_out``, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between. Headers
@@ -406,7 +406,7 @@ nothing beyond them.
      - abc bmc3, bmc, depth 310 with ``tready`` high and depth 240 with any
        ``tready``
      - PASS
-     - 9 min
+     - 8 min, both runs in parallel
 
 The depths are chosen to cover whole event lifetimes. In ``ht_readout_once``
 the third event, the first to reuse a Hough page, has its candidate set
@@ -445,7 +445,10 @@ Three abstractions are used:
   ``mtf_track_sel`` by their marker schedule, with free track counts,
   flags and track beats. Records come on one slot grid from reset, so a
   relock is not covered. Without the grid the run stayed at the first
-  header check for more than five minutes and was stopped.
+  header check for more than five minutes and was stopped. The whole
+  ``mtf_top`` could not be used: with two lanes there is one layer and no
+  layer pair, ``mtf_rz_filter`` and ``mtf_regs`` do not elaborate at
+  ``MTF_SMALL``, and no r-z seed and so no fit can form.
 
 A proof under contradictory assumptions would pass without checking
 anything, so each set of assumptions was checked once by hand for the
@@ -478,6 +481,7 @@ Every property is also written as concurrent SVA in
 one: a shadow store for the stub buffer and a job scoreboard for the Kalman
 unit. The job checks hold for the input schedule above and switch off, with
 a note in the log, when a bench breaks it (the overload segment of the
-``kf`` unit bench). The twins passed in the ``kf`` and ``ht`` unit benches
-and in the ``empty_event``, ``single_muon`` and ``multi_muon`` top-level
-cases with ``+apb_gap=1``, built with them added.
+``kf`` unit bench). They passed in the ``kf`` and ``ht`` unit benches, built
+with the file added because their file lists name their own checkers only,
+and in every top-level case of the last ``.ci/run``, whose bench compiles
+``dv/checkers/checkers.f``.

@@ -122,6 +122,12 @@ its reason.
   architecture intends for this proof, no fit retires. The other three proofs
   pass (`make formal`, depths in `doc/verification.rst`). `make formal` is
   not yet in CI.
+- The small configuration for formal (`MTF_SMALL`, 2 lanes) has one layer,
+  so `mtf_rz_filter` and `mtf_regs` do not elaborate there and no fit can
+  form. A proof of the whole top at that size is therefore not possible, and
+  `event_once` covers `mtf_out` with the chain before it cut. By reasoning,
+  not by a run, two engines would also drop fits that arrive late in the
+  96-cycle calendar period, which the full size does not do.
 - CI takes about 19 minutes against an aim of 10, mostly the Verilator build
   of the full top level (about 9 minutes on 8 cores).
 - `equal_qpt_pair` does not reach an exact tie of fitted `|QPT|`, so the
