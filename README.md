@@ -86,12 +86,22 @@ The two RTL runs above ran the bench binary that `make test` builds, with the
 arguments that its `fit_accuracy` rule passes, and then `model/compare.py`.
 
 Synthesis for IHP SG13G2 at 80 MHz (`make synth SYNTH_TOP=<unit>` on a file
-list of the unit, slow corner, before placement) has been run on some units
-only. The worst register-to-register setup slack was +4.67 ns for
-`mtf_link_rx`, +5.34 ns for `mtf_stub_fmt` (88,210 cells and 32 SRAM
-macros), +7.41 ns for `mtf_stub_collect`, +4.49 ns for `mtf_rz_filter`, and
--1.77 ns for `mtf_out`. The whole block has not been
-synthesized, and `make pnr` does not exist yet (see the known issues).
+list of the unit, slow corner, before placement and without wire parasitics,
+so the slack is optimistic) has been run on seven units. Every one of them
+meets setup on its register-to-register paths:
+
+| Unit | Cells | SRAM macros | Worst register-to-register slack |
+|---|---|---|---|
+| `mtf_link_rx` | 45,011 | 0 | +7.58 ns |
+| `mtf_stub_fmt` | 88,210 | 32 (1P 64x64) | +5.34 ns |
+| `mtf_stub_buf` | 5,864 | 60 (2P 256x16) | +9.04 ns |
+| `mtf_stub_collect` | 464,950 | 0 | +7.41 ns |
+| `mtf_rz_filter` | 410,549 | 0 | +4.49 ns |
+| `mtf_track_sel` | 145,033 | 0 | +5.54 ns |
+| `mtf_out` | 9,034 | 0 | +9.47 ns |
+
+The whole block has not been synthesized, and `make pnr` does not exist yet
+(see the known issues).
 
 ## Known issues
 
@@ -104,12 +114,18 @@ its reason.
   bus model against `mtf_regs` alone passes back-to-back transfers, so the
   cause is not found yet. Every other case leaves one idle cycle between APB
   transfers.
-- Timing at 80 MHz is not shown for the whole block. `mtf_out` misses by
-  1.77 ns, and `mtf_ht` failed on unbuffered nets of up to 24,577 loads in the
-  pre-placement timing run; it was restructured after that run and not
-  synthesized again. Synthesis of `mtf_kf`, `mtf_regs` and the
-  whole `mtf_top` did not complete, the last because a memory above the
-  flow's 4,096-bit limit is not yet mapped to SRAM macros.
+- Timing at 80 MHz is not shown for the whole block. `mtf_regs` and
+  `mtf_kf` stop at the flow's 4,096-bit memory check, because the scattering
+  table (`ms_reg`) and the pending-fit FIFO (`pend_job`) are written as arrays
+  that Yosys reads as memories. Both need every entry at once, so they must be
+  rewritten as flat registers, not moved to SRAM. `mtf_top` stops at the same
+  check. `mtf_ht` synthesized (about 470,000 cells), and its timing run had not
+  finished. Hold at the fast corner is -0.08 ns into an SRAM address pin in
+  `mtf_stub_buf`, before the flow's hold repair.
+- On the 2P SRAM macros, a read and a write of the same address in one cycle
+  give undefined data, where the behavioural model returns the old word. The
+  bank and set rotation of `mtf_stub_buf` and `mtf_track_sel` should keep
+  that from happening, but no assertion checks it yet.
 - `make pnr` (the OpenROAD flow to routed layout, and the gate-level test
   from X in Icarus) is not built.
 - `make coverage` (90 % of lines and branches, the test plan's cover points)
