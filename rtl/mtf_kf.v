@@ -123,8 +123,9 @@ module mtf_kf (
   end
 
   // PENDING FIFO STORAGE
-  reg [JOB_W-1:0] pend_job[0:PENDING_DEPTH-1];
-  reg [TAG_W-1:0] pend_tag[0:PENDING_DEPTH-1];
+  // Flat registers, because two entries are read and two written per cycle
+  reg [PENDING_DEPTH*JOB_W-1:0] pend_job_reg;
+  reg [PENDING_DEPTH*TAG_W-1:0] pend_tag_reg;
   reg [PEND_PTR_W-1:0] pend_rd_reg;
   reg [PEND_PTR_W-1:0] pend_wr_reg;
   reg [PEND_CNT_W-1:0] pend_count_reg;
@@ -180,11 +181,11 @@ module mtf_kf (
 
   assign pend_rd_next1 = pend_rd_reg + 1'b1;
   assign pend_count_ext = {1'b0, pend_count_reg};
-  assign seq_job0 = (pend_count_reg != 0) ? pend_job[pend_rd_reg] : arr_job0;
-  assign seq_tag0 = (pend_count_reg != 0) ? pend_tag[pend_rd_reg] : s_job_tag;
-  assign seq_job1 = (pend_count_reg > 1) ? pend_job[pend_rd_next1] :
+  assign seq_job0 = (pend_count_reg != 0) ? pend_job_reg[pend_rd_reg*JOB_W+:JOB_W] : arr_job0;
+  assign seq_tag0 = (pend_count_reg != 0) ? pend_tag_reg[pend_rd_reg*TAG_W+:TAG_W] : s_job_tag;
+  assign seq_job1 = (pend_count_reg > 1) ? pend_job_reg[pend_rd_next1*JOB_W+:JOB_W] :
       (pend_count_reg == 1) ? arr_job0 : arr_job1;
-  assign seq_tag1 = (pend_count_reg > 1) ? pend_tag[pend_rd_next1] : s_job_tag;
+  assign seq_tag1 = (pend_count_reg > 1) ? pend_tag_reg[pend_rd_next1*TAG_W+:TAG_W] : s_job_tag;
   assign seq_avail = pend_count_ext + arr_n;
 
   // START DECISION AND CLOSE
@@ -255,12 +256,12 @@ module mtf_kf (
 
   always @(posedge clk) begin
     if (n_write != 0) begin
-      pend_job[pend_wr_reg] <= arr_job0;
-      pend_tag[pend_wr_reg] <= s_job_tag;
+      pend_job_reg[pend_wr_reg*JOB_W+:JOB_W] <= arr_job0;
+      pend_tag_reg[pend_wr_reg*TAG_W+:TAG_W] <= s_job_tag;
     end
     if (n_write == N_COMB[SEQ_CNT_W-1:0]) begin
-      pend_job[pend_wr_next1] <= arr_job1;
-      pend_tag[pend_wr_next1] <= s_job_tag;
+      pend_job_reg[pend_wr_next1*JOB_W+:JOB_W] <= arr_job1;
+      pend_tag_reg[pend_wr_next1*TAG_W+:TAG_W] <= s_job_tag;
     end
   end
 

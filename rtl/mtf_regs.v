@@ -241,7 +241,7 @@ module mtf_regs (
   reg [VAR_W-1:0] var_phi_reg[0:N_LAYER-1];
   reg [VAR_W-1:0] var_z_reg[0:N_LAYER-1];
   reg [INV_DR_W-1:0] inv_dr_reg[0:N_PAIR-1];
-  reg [MS_ENTRY_W-1:0] ms_reg[0:N_MS-1];
+  reg [N_MS*MS_ENTRY_W-1:0] ms_reg;  // flat, every entry drives the engines
 
   wire [31:0] status;
   wire [N_CNT*CNT_W-1:0] counters;
@@ -346,7 +346,7 @@ module mtf_regs (
     end else if (inv_dr_ok) begin
       read_value = {{(32 - INV_DR_W) {1'b0}}, inv_dr_reg[pair[PAIR_W-1:0]]};
     end else if (ms_ok) begin
-      read_value = {{(32 - MS_ENTRY_W) {1'b0}}, ms_reg[ms_index]};
+      read_value = {{(32 - MS_ENTRY_W) {1'b0}}, ms_reg[ms_index*MS_ENTRY_W+:MS_ENTRY_W]};
     end else begin
       read_value = 32'd0;
     end
@@ -479,7 +479,7 @@ module mtf_regs (
   // Tables are never reset
   always @(posedge clk) begin
     if (write_done && ms_ok) begin
-      ms_reg[ms_index] <= wdata[MS_ENTRY_W-1:0];
+      ms_reg[ms_index*MS_ENTRY_W+:MS_ENTRY_W] <= wdata[MS_ENTRY_W-1:0];
     end
     if (write_done && in_geo && geo_word != 2'd2) begin
       geo_stage_reg[geo_word[0]] <= wdata;
@@ -487,6 +487,7 @@ module mtf_regs (
   end
 
   // CONFIGURATION BUSES
+  assign cfg_ms = ms_reg;
   genvar gl;
   generate
     for (gl = 0; gl < N_LAYER; gl = gl + 1) begin : g_layer
@@ -498,9 +499,6 @@ module mtf_regs (
     end
     for (gl = 0; gl < N_PAIR; gl = gl + 1) begin : g_pair
       assign cfg_inv_dr[gl*INV_DR_W+:INV_DR_W] = inv_dr_reg[gl];
-    end
-    for (gl = 0; gl < N_MS; gl = gl + 1) begin : g_ms
-      assign cfg_ms[gl*MS_ENTRY_W+:MS_ENTRY_W] = ms_reg[gl];
     end
   endgenerate
 
