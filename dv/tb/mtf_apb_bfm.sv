@@ -25,13 +25,13 @@ module mtf_apb_bfm (
   int unsigned gap_cycles;  // idle cycles between back-to-back transfers
 
   task automatic idle();
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= '0;
-    pwdata <= '0;
-    pstrb <= '0;
-    pprot <= '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
     allow_wait = 1'b0;
     gap_cycles = 0;
     done_cycle = 0;
@@ -42,22 +42,26 @@ module mtf_apb_bfm (
   // later, so no value the DUT samples at a rising edge races the bench.
   // A transfer starts and ends at a falling edge, so back-to-back transfers
   // keep psel high from one access phase into the next setup phase.
+  // The pins take blocking assignments, because Verilator 5.052 commits the
+  // non-blocking updates of the inlined copies of this task in source order,
+  // not in the order they ran. The psel low that ends one transfer then
+  // overrode the psel high of the next one at the same falling edge.
   task automatic transfer(input bit write, input int unsigned addr, input logic [31:0] wdata,
                           input logic [3:0] strobe, output logic [31:0] rdata, output bit err);
     if (gap_cycles != 0 && done_cycle + 1 == cycle) begin
-      psel <= 1'b0;
-      penable <= 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
       repeat (gap_cycles) @(negedge clk);
     end
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr[APB_ADDR_W-1:0];
-    pwdata <= write ? wdata : '0;
-    pstrb <= write ? strobe : 4'h0;
-    pprot <= '0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr[APB_ADDR_W-1:0];
+    pwdata = write ? wdata : '0;
+    pstrb = write ? strobe : 4'h0;
+    pprot = '0;
     @(negedge clk);
-    penable <= 1'b1;
+    penable = 1'b1;
     waited = 0;
     forever begin
       #1;
@@ -75,8 +79,8 @@ module mtf_apb_bfm (
     err = pslverr;
     done_cycle = cycle - 1;
     @(negedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
     check_wait(addr);
   endtask
 
