@@ -10,4 +10,5 @@ dv/checkers/mtf_kf_cov_chk.sv
 dv/checkers/mtf_link_rx_chk.sv
 dv/checkers/mtf_stub_fmt_chk.sv
 dv/checkers/mtf_stub_buf_chk.sv
+dv/checkers/mtf_ram_1r1w_chk.sv
 dv/checkers/mtf_formal_props.sv
