@@ -158,7 +158,8 @@ module mtf_track_sel (
 
   wire [SENDQ_W-1:0] sendq_head = sendq_rd_reg[SENDQ_W-1:0];
   wire sendq_empty = sendq_wr_reg == sendq_rd_reg;
-  wire release_real = trk_release && !sendq_empty && sendq_real_reg[sendq_head];
+  wire send_real = !sendq_empty && sendq_real_reg[sendq_head];
+  wire release_real = trk_release && send_real;
   wire [SET_W-1:0] send_set = sendq_set_reg[sendq_head];
 
   always @(posedge clk) begin
@@ -322,6 +323,10 @@ module mtf_track_sel (
   // TRACK STORE
   // Each set has two RAM banks so that two fits of one event are written in
   // one cycle. Entry n sits in bank n[0], row n >> 1.
+  // A bank is read only while the head of the send queue owns its set. An
+  // empty or fitless head leaves a stale set number, which may name a free set
+  // that is being filled, and the 2P macro must not read a row in the cycle it
+  // is written.
   wire [ENTRY_W-1:0] rd_entry = map_reg[send_set][trk_rd_index[TRACK_INDEX_W-1:0]];
   reg [SET_W-1:0] rd_set_reg;
   reg rd_bank_reg;
@@ -350,7 +355,7 @@ module mtf_track_sel (
             .we   (hit0 || hit1),
             .waddr(hit0 ? wr_entry[1+:ROW_W] : wr_entry[ENTRY_W+1+:ROW_W]),
             .wdata(hit0 ? wr_data[0+:RES_W] : wr_data[RES_W+:RES_W]),
-            .re   (send_set == gx && rd_entry[0] == gb),
+            .re   (send_real && send_set == gx && rd_entry[0] == gb),
             .raddr(rd_entry[1+:ROW_W]),
             .rdata(bank_rdata[gx*2+gb])
         );
