@@ -73,12 +73,13 @@ module mtf_ram_1p #(
       reg [WIDTH - 1 : 0] mem[0 : DEPTH - 1];
       reg [WIDTH - 1 : 0] rdata_reg;
 
-      // Read-first: a write returns the old word on rdata in the same cycle.
+      // A write leaves rdata unchanged, as the macro port does.
       always @(posedge clk) begin
         if (en) begin
-          rdata_reg <= mem[addr];
           if (we) begin
             mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
           end
         end
       end
@@ -89,9 +90,8 @@ module mtf_ram_1p #(
 
 `ifdef MTF_IHP_MACRO
   // MACRO TILES
-  // A write leaves rdata unchanged here, where the model returns the old
-  // word, so users must not rely on rdata after a write. A read-first macro
-  // port would need a second access.
+  // The macro port reads only when it does not write (REN is the inverse of
+  // WEN), which the flop model above follows.
   generate
     if (KIND != KIND_FLOPS) begin : g_macro
       localparam integer MACRO_DEPTH = kind_depth(KIND);
