@@ -5,6 +5,7 @@ dv/checkers/mtf_ht_chk.sv
 dv/checkers/mtf_track_sel_chk.sv
 dv/checkers/mtf_out_chk.sv
 dv/checkers/mtf_regs_chk.sv
+dv/checkers/mtf_regs_stat_chk.sv
 dv/checkers/mtf_kf_chk.sv
 dv/checkers/mtf_kf_cov_chk.sv
 dv/checkers/mtf_link_rx_chk.sv

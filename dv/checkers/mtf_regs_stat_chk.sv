@@ -1,0 +1,45 @@
+// Bound assertions of mtf_regs_stat: status bits and counters when a clear meets a set or an increment.
+
+module mtf_regs_stat_chk #(
+    parameter integer COUNT_BITS = 32
+) (
+    input logic clk,
+    input logic presetn,
+    input logic cnt_clr,
+    input logic [31:0] status_clear,
+    input logic [31:0] status_set,
+    input logic [31:0] status,
+    input logic [COUNT_BITS-1:0] counters
+);
+
+  // W1C AGAINST A SET
+  logic [31:0] set_before;
+  logic [31:0] clear_before;
+
+  always @(posedge clk) begin
+    set_before   <= status_set;
+    clear_before <= status_clear & ~status_set;
+  end
+
+  a_set_wins :
+  assert property (@(posedge clk) disable iff (!presetn) (status & set_before) == set_before);
+  a_clear_applies :
+  assert property (@(posedge clk) disable iff (!presetn) (status & clear_before) == 32'd0);
+
+  // COUNTER CLEAR AGAINST AN INCREMENT
+  a_clear_wins :
+  assert property (@(posedge clk) disable iff (!presetn) cnt_clr |=> counters == '0);
+
+endmodule
+
+bind mtf_regs_stat mtf_regs_stat_chk #(
+    .COUNT_BITS(N_CNT * CNT_W)
+) u_mtf_regs_stat_chk (
+    .clk         (clk),
+    .presetn     (presetn),
+    .cnt_clr     (cnt_clr),
+    .status_clear(status_clear),
+    .status_set  (status_set_reg),
+    .status      (status),
+    .counters    (counters)
+);
