@@ -136,6 +136,8 @@ module tb_top;
   bit lane_watch;  // look for the first lane transfer from lane_watch_from on
   longint unsigned lane_watch_from;
   longint unsigned lane_watch_seen;
+  logic [31:0] table_data;  // APB read forked from a reset case
+  bit table_done;
 
   // CYCLE COUNT AND RESET HISTORY
   // Bit 0 holds the value sampled at the previous edge. The block is surely
@@ -661,6 +663,7 @@ module tb_top;
     longint unsigned offset;
     logic [31:0] data;
     int target;
+    int unsigned table_addr;
     pre = new;
     post = new;
     if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
@@ -731,6 +734,22 @@ module tb_top;
       first_slot = cycle + CONFIG_GAP;
       post.schedule(first_slot);
     end else begin
+      // Geometry read issued in the datapath reset, which waits for the table
+      // port until the datapath is out of reset
+      table_addr = 0;
+      foreach (shadow[a]) if (a >= REG_GEO && table_addr == 0) table_addr = a;
+      require(table_addr != 0, "write the geometry table");
+      table_done = table_addr == 0;
+      if (table_addr != 0)
+        fork
+          begin
+            apb.allow_wait = 1'b1;
+            apb.read(table_addr, table_data);
+            apb.allow_wait = 1'b0;
+            table_done = 1'b1;
+          end
+        join_none
+
       // Lane beats on the port from the first cycle with rst_n high
       offset = EVENT_PERIOD;
       foreach (post.frames[i]) begin
@@ -755,6 +774,16 @@ module tb_top;
         error($sformatf("first lane beat after rst_n rose accepted in cycle %0d, expected %0d",
                         lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
       lane_watch = 1'b0;
+
+      while (!table_done && !verdict_done) @(negedge clk);
+      if (table_addr != 0) begin
+        if (table_data !== shadow[table_addr])
+          error($sformatf("%s reads 0x%08h across the datapath reset, expected 0x%08h",
+                          reg_info(table_addr).name, table_data, shadow[table_addr]));
+        if (apb.done_cycle <= release_edge + RESET_SYNC_CYCLES)
+          error($sformatf("geometry read in the datapath reset completed in cycle %0d, before %0d",
+                          apb.done_cycle, release_edge + RESET_SYNC_CYCLES + 1));
+      end
     end
 
     wait_traffic_end(post, first_slot);
@@ -864,6 +893,7 @@ module tb_top;
       if (cycle >= window_end + 2 * EVENT_PERIOD)
         error("bench: relock check ran into the next event");
     end
+    if (case_name == "apb_back_to_back") mixed_transfers(traffic_end(stim, first_slot));
     wait_traffic_end(stim, first_slot);
     sb.finish_phase();
     end_checks();
@@ -897,6 +927,96 @@ module tb_top;
     check_counters();
   endtask
 
+
+  // BACK-TO-BACK MIX
+  // Reads and rewrites of every region in random order while events flow,
+  // each transfer straight after the previous one. A rewrite stores the value
+  // already held, so the output stays as the model gives it. Counters and
+  // STATUS only grow here, and end_checks compares them with the model.
+  task automatic mixed_transfers(longint unsigned end_cycle);
+    int unsigned fixed[$];
+    int unsigned scatter[$];
+    int unsigned entries[$];
+    int unsigned counters[$];
+    logic [31:0] count_seen[int unsigned];
+    logic [31:0] status_seen;
+    logic [31:0] data;
+    int unsigned addr;
+    int unsigned base;
+    int kind;
+    int done[8];
+    int table_waits;
+    for (addr = 0; addr < REG_MS; addr += 4) begin
+      if (reg_info(addr).access == ACCESS_RW && addr != REG_CTRL) fixed.push_back(addr);
+      if (reg_info(addr).access == ACCESS_RO && addr != REG_ID && addr != REG_SLOT_STATUS)
+        counters.push_back(addr);
+    end
+    foreach (shadow[a]) begin
+      if (a >= REG_MS && a < REG_GEO) scatter.push_back(a);
+      if (a >= REG_GEO && (a - REG_GEO) % 16 == 0) entries.push_back(a);
+    end
+    require(scatter.size() != 0 && entries.size() != 0, "write both tables");
+    if (scatter.size() == 0 || entries.size() == 0) return;
+    done = '{default: 0};
+    table_waits = 0;
+    status_seen = '0;
+    while (cycle < end_cycle && !verdict_done) begin
+      kind = $urandom_range(0, 7);
+      case (kind)
+        0: begin
+          addr = fixed[$urandom_range(0, fixed.size() - 1)];
+          reg_expect(addr, expected_value(addr), " between back-to-back transfers");
+        end
+        1: begin
+          addr = fixed[$urandom_range(0, fixed.size() - 1)];
+          reg_write(addr, expected_value(addr));
+        end
+        2: begin
+          addr = scatter[$urandom_range(0, scatter.size() - 1)];
+          reg_expect(addr, shadow[addr], " between back-to-back transfers");
+        end
+        3: begin
+          addr = scatter[$urandom_range(0, scatter.size() - 1)];
+          reg_write(addr, shadow[addr]);
+        end
+        4: begin
+          addr = entries[$urandom_range(0, entries.size() - 1)] + 4 * $urandom_range(0, 2);
+          reg_expect(addr, shadow[addr], " between back-to-back transfers");
+          if (apb.waited != 0) table_waits++;
+        end
+        5: begin
+          base = entries[$urandom_range(0, entries.size() - 1)];
+          for (int word = 0; word < GEO_WORDS; word++) reg_write(base + 4 * word, shadow[base+4*word]);
+          if (apb.waited != 0) table_waits++;
+        end
+        6: begin
+          addr = counters[$urandom_range(0, counters.size() - 1)];
+          apb.read(addr, data);
+          if (count_seen.exists(addr) && data < count_seen[addr])
+            error($sformatf("%s reads %0d after %0d", counter_name(addr), data, count_seen[addr]));
+          count_seen[addr] = data;
+        end
+        default: begin
+          case ($urandom_range(0, 3))
+            0: apb.read(unmapped_probe[$urandom_range(0, unmapped_probe.size() - 1)], data, 1'b1);
+            1: reg_write(REG_ID, 32'h0);
+            2: reg_expect(REG_ID, ID_VALUE);
+            default: begin
+              apb.read(REG_STATUS, data);
+              if ((status_seen & ~data) != 0)
+                error($sformatf("STATUS reads 0x%08h after 0x%08h", data, status_seen));
+              status_seen = data;
+            end
+          endcase
+        end
+      endcase
+      done[kind]++;
+    end
+    note($sformatf("back-to-back mix: %0d operations, %0d table accesses waited",
+                   done.sum(), table_waits));
+    foreach (done[i]) require(done[i] != 0, $sformatf("run back-to-back transfers of kind %0d", i));
+    require(table_waits != 0, "make a back-to-back table access wait");
+  endtask
 
   task automatic check_irq(bit value);
     longint unsigned written;
