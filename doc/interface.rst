@@ -451,7 +451,9 @@ frame as follows: the header matches, the ``N_SENT`` tracks sent are the first
 Registers
 ---------
 
-The APB4 slave has no wait states except on the table windows. Every register
+The APB4 slave has no wait states except on the table windows. Transfers may
+follow each other back to back, with ``psel`` held high from the last access
+phase of one into the setup phase of the next. Every register
 is 32 bits wide and word aligned. An access is refused with ``pslverr`` and has
 no effect when its address is unmapped or not word aligned, when it writes a
 read-only register, when a write has a ``pstrb`` other than ``1111``, or when it
@@ -760,14 +762,28 @@ so a sector is 40 degrees wide, and a q/pT range of plus and minus 1/3 c/GeV.
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
 
+- A register read returns the value held in the setup phase of the transfer.
+  A counter increment or a ``STATUS`` bit set at the clock edge that ends the
+  setup phase, or later, shows in the next read only. A geometry-table read
+  returns the entry as it is when the table port serves it.
+- A register write takes effect at the clock edge that completes the
+  transfer, so the next transfer, even back to back, reads the new value.
 - A ``STATUS`` bit that is set by the hardware in the same cycle as a W1C write
   to it stays set.
 - ``CTRL.CNT_CLR`` clears every counter. An increment in the same cycle is
   lost.
 - A geometry commit and a stub lookup never use a bank in the same cycle.
   Stubs looked up before the commit see the old entry and later ones the new
-  entry. A scattering-table write takes effect for fit jobs built after it.
-- Any other register write takes effect in the next cycle. Events in flight
+  entry. A scattering-table write takes effect at the clock edge that
+  completes it, and fit jobs that read the table before that edge take the
+  old value.
+- The table port serves no request while the datapath is in reset, so a
+  table access that meets ``rst_n`` waits with ``pready`` low until the
+  datapath is out of reset and then completes as usual.
+- A transfer under way when ``presetn`` falls is held with ``pready`` low and
+  completes once the registers are out of reset. A read then returns the value
+  after reset, and a write takes effect on the reset registers.
+- The datapath sees a configuration write in the next cycle. Events in flight
   may see a mixture of old and new values, so software changes the
   configuration only while ``CTRL.EN`` is 0 and no event is in flight (for
   example, 400 cycles after clearing ``EN``).
