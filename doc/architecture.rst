@@ -432,6 +432,12 @@ The deskew FIFO is 24 deep instead of 16, because a lane may lead the lane
 that locked the slot timer by up to 8 cycles and then waits up to 17 cycles
 for the release.
 
+The RAMs sit behind two wrappers, ``mtf_ram_1p`` and ``mtf_ram_1r1w``. A user
+of ``mtf_ram_1r1w`` must never read and write one address in the same cycle,
+because the 2P macro then returns undefined data, and a bound assertion checks
+this on every instance in every test. The 1P macro leaves its read data
+unchanged in a write cycle, and so does the wrapper's flop model.
+
 Kalman arithmetic
 -----------------
 
