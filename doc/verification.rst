@@ -197,6 +197,8 @@ alone, preceded by the abort trailer when a frame was open.
   values, so the configuration is not written again. The first lane beat of
   the second stimulus is presented in the first cycle with ``rst_n`` high
   and must be accepted exactly 3 cycles later, when ``s_axis_tready`` rises.
+  A geometry-table read issued while ``rst_n`` is low must complete only
+  after the datapath is out of reset and return the table's value.
 - ``presetn`` alone: an APB read of ``ID`` starts its setup phase in the
   first cycle with ``presetn`` high and must complete 3 cycles later. Every
   register must then read its reset value. Only the registers are written
@@ -222,13 +224,12 @@ Test plan
 ---------
 
 Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
-checkers, from random flop values. The APB bus model leaves one idle cycle
-between transfers, except in ``apb_back_to_back``. The status column is from
-the last run of ``.ci/run`` on a clean clone. ``apb_back_to_back`` fails:
-APB transfers issued back to back (``psel`` held high from an access phase
-into the next setup phase) are lost in the top-level bench, a write has no
-effect and a read returns the data of the previous read. The same bus model
-against ``mtf_regs`` alone completes such transfers, so the cause is open.
+checkers, from random flop values. Among the checkers,
+``mtf_ram_1r1w_chk`` asserts on every instance of ``mtf_ram_1r1w`` that no
+read and write of one address fall in the same cycle, and the ``kf`` unit
+bench compiles it as well. The APB bus model leaves one idle cycle between
+transfers, except in ``apb_back_to_back``. The status column is from the
+last run of ``.ci/run`` on a clean clone.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +316,8 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
        header
      - Passes
    * - ``reset_dp``
-     - ``rst_n`` alone in mid-traffic, lane beat in the first cycle after it
+     - ``rst_n`` alone in mid-traffic, lane beat in the first cycle after it,
+       geometry read that waits through the reset
      - Passes
    * - ``reset_apb``
      - ``presetn`` alone in mid-traffic, APB transfer in the first cycle
@@ -327,8 +329,10 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
        write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``
      - Passes
    * - ``apb_back_to_back``
-     - ``apb_regs`` with APB transfers back to back
-     - Fails, listed as a known issue
+     - ``apb_regs`` with APB transfers back to back, and while events flow,
+       reads and rewrites of the registers, both tables and the counters in
+       random order, back to back, with table accesses that wait
+     - Passes
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
      - Passes
