@@ -453,12 +453,12 @@ Registers
 
 The APB4 slave has no wait states except on the table windows. Transfers may
 follow each other back to back, with ``psel`` held high from the last access
-phase of one into the setup phase of the next. Every register
-is 32 bits wide and word aligned. An access is refused with ``pslverr`` and has
-no effect when its address is unmapped or not word aligned, when it writes a
-read-only register, when a write has a ``pstrb`` other than ``1111``, or when it
-writes a value outside a field's legal range. Reserved bits read as zero and
-ignore writes.
+phase of one into the setup phase of the next. Every register is 32 bits wide
+and word aligned. An access is refused with ``pslverr`` and has no effect when
+its address is unmapped or not word aligned, when it writes a read-only
+register, when a write has a ``pstrb`` other than ``1111``, or when it writes a
+value outside a field's legal range. Reserved bits read as zero and ignore
+writes.
 
 .. list-table::
    :header-rows: 1
