@@ -88,6 +88,7 @@ lint-none:
 UNIT_TESTS :=
 UNIT_TESTS += kf
 UNIT_TESTS += ht
+UNIT_TESTS += regs
 
 TOP_CASES :=
 include dv/cases.mk
