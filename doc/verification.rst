@@ -205,6 +205,23 @@ alone, preceded by the abort trailer when a frame was open.
   again, so the second stimulus also checks that the geometry and scattering
   tables kept their contents.
 
+Register unit bench
+~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs/tb_regs.sv`` drives ``mtf_regs`` alone with the APB bus model,
+back to back, and pulses its statistics inputs so that requests meet in one
+cycle. The expected values are the interface notes' outcomes:
+
+- a W1C write to ``STATUS.CAND_OVF`` in the cycle the bit is set leaves it
+  set, and the same write alone clears it,
+- a read of ``EVENT_CNT`` whose setup phase ends at an increment returns the
+  old count, and the next read the new one,
+- ``CTRL.CNT_CLR`` in the cycle of an increment leaves ``EVENT_CNT`` at 0.
+
+The bench counts each meeting at the clock edge and fails unless it happened
+exactly once. ``mtf_regs_stat_chk`` asserts the first and the last rule in
+every bench that contains ``mtf_regs``.
+
 Running
 ~~~~~~~
 
