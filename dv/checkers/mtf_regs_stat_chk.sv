@@ -13,18 +13,20 @@ module mtf_regs_stat_chk #(
 );
 
   // W1C AGAINST A SET
-  logic [31:0] set_before;
-  logic [31:0] clear_before;
-
-  always @(posedge clk) begin
-    set_before   <= status_set;
-    clear_before <= status_clear & ~status_set;
-  end
+  // Checked one edge after the requests, so that the first check falls after
+  // the reset synchronizer has cleared at power-up.
+  wire [31:0] clear_only = status_clear & ~status_set;
 
   a_set_wins :
-  assert property (@(posedge clk) disable iff (!presetn) (status & set_before) == set_before);
+  assert property (@(posedge clk) disable iff (!presetn) 1'b1 |=> (status & $past(
+      status_set
+  )) == $past(
+      status_set
+  ));
   a_clear_applies :
-  assert property (@(posedge clk) disable iff (!presetn) (status & clear_before) == 32'd0);
+  assert property (@(posedge clk) disable iff (!presetn) 1'b1 |=> (status & $past(
+      clear_only
+  )) == 32'd0);
 
   // COUNTER CLEAR AGAINST AN INCREMENT
   a_clear_wins :
