@@ -355,12 +355,13 @@ module mtf_regs (
   // APB TRANSFER
   // Read data and the error are captured in the setup phase, and in every
   // reset cycle so that an access phase in the first cycle out of reset
-  // completes with them.
+  // completes with them. Without psel a reset cycle clears the error and the
+  // table flag, so both are known out of reset.
   reg table_reg;
   reg [1:0] geo_state_reg;
 
   wire access = psel && penable;
-  wire capture = psel && (!penable || !presetn);
+  wire capture = psel && !penable || !presetn;
 
   assign pready  = presetn && !(access && table_reg && geo_state_reg != GEO_DONE);
   assign geo_req = geo_state_reg == GEO_WAIT;
@@ -370,8 +371,8 @@ module mtf_regs (
   always @(posedge clk) begin
     if (capture) begin
       prdata <= pwrite ? 32'd0 : read_value;
-      pslverr <= access_error;
-      table_reg <= geo_table;
+      pslverr <= psel && access_error;
+      table_reg <= psel && geo_table;
       geo_we <= pwrite;
       geo_addr <= geo_entry;
       geo_wdata <= {pwdata, geo_stage_reg[1], geo_stage_reg[0]};
