@@ -29,12 +29,22 @@ TOP_CASES += reset_apb
 TOP_CASES += apb_regs
 TOP_CASES += apb_back_to_back
 TOP_CASES += long_stall
+TOP_CASES += qpt_tie
+TOP_CASES += readout_cap_at
+TOP_CASES += readout_cap_over
+TOP_CASES += list_cap_at
+TOP_CASES += list_cap_over
+TOP_CASES += track_cap_at
+TOP_CASES += track_cap_over
+TOP_CASES += fit_full_load
+TOP_CASES += en_traffic
+TOP_CASES += relock_traffic
 
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
 
 # Cases of 1,000 events run longer than the default limit.
-top/full_rate top/cand_cap: RUN_TIMEOUT := 1800
+top/full_rate top/cand_cap top/fit_full_load: RUN_TIMEOUT := 1800
 
 define generated_case
 STIM.$(1) := $(CASE_DIR)/$(1)/stim.hex

@@ -1,0 +1,486 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mtf_config  # noqa: E402
+import mtf_fit  # noqa: E402
+import mtf_formats as fmt  # noqa: E402
+import mtf_front  # noqa: E402
+import stim as stimfile  # noqa: E402
+import toysim  # noqa: E402
+
+
+class CaseError(Exception):
+    pass
+
+
+def require(condition, what):
+    if not condition:
+        raise CaseError(what)
+
+
+# EXACT STUBS
+class Stub:
+    __slots__ = ("lane", "phi", "r", "z", "bend")
+
+    def __init__(self, lane, phi, r, z, bend):
+        self.lane = lane
+        self.phi = phi
+        self.r = r
+        self.z = z
+        self.bend = bend
+
+    def key(self):
+        return (self.lane, self.phi, self.r, self.z, self.bend)
+
+    def mirrored(self):
+        return Stub(self.lane, -self.phi, self.r, self.z, -self.bend)
+
+    def shifted(self, dphi=0, dz=0):
+        return Stub(self.lane, self.phi + dphi, self.r, self.z + dz, self.bend)
+
+
+def track_stubs(qpt, phi0, cot, z0, layers=range(fmt.N_LAYER), parity=0):
+    """One stub per layer from a helix without smearing or scattering."""
+    stubs = []
+    track = toysim.Track(qpt, phi0, cot, z0)
+    for layer in layers:
+        radius = toysim.LAYER_RADIUS[layer] + (toysim.MODULE_OFFSET if parity else
+                                               -toysim.MODULE_OFFSET)
+        point = track.crossing(radius)
+        require(point is not None, f"track q/pT {qpt} does not reach layer {layer}")
+        x, y, psi, z = point
+        phi = math.atan2(y, x)
+        crossing = math.remainder(psi - phi, 2 * math.pi)
+        bend = round(-toysim.bend_gain(layer) * math.tan(crossing))
+        stubs.append(Stub(lane=2 * layer + parity, phi=round(phi / toysim.PHI_LSB),
+                          r=round(radius / toysim.R_LSB), z=round(z / toysim.Z_LSB),
+                          bend=min(max(bend, -toysim.BEND_MAX), toysim.BEND_MAX)))
+    return stubs
+
+
+class Builder:
+    """Configuration and events of one case, with a geometry entry per distinct stub.
+
+    DPHI and DZ of these entries are zero, so a stub's phi, r and z are the
+    entry's own. They replace the first entries of the lane's banks in the
+    toy detector's table, so no stub of these cases may use a toy module.
+    """
+
+    def __init__(self):
+        self.base_writes = toysim.config_writes()
+        self.cfg = mtf_config.from_writes(self.base_writes)
+        self.entries = {}           # stub key -> module
+        self.used = [0] * fmt.N_LANE
+        self.events = []
+
+    def module(self, stub):
+        if stub.key() not in self.entries:
+            lane = stub.lane
+            limit = fmt.GEO_BANK_DEPTH * len(toysim.LANE_BANKS[lane])
+            require(self.used[lane] < limit, f"lane {lane} needs more than {limit} entries")
+            entry = toysim.LANE_BASE[lane] + self.used[lane]
+            self.used[lane] += 1
+            self.entries[stub.key()] = entry
+            self.cfg.geo[entry] = self.geo_entry(stub)
+        return self.entries[stub.key()]
+
+    @staticmethod
+    def geo_entry(stub):
+        return fmt.GeoEntry(phi_ref=stub.phi, dz=0, dphi=0, bscale=toysim.BSCALE, overlap=0,
+                            valid=1, r=stub.r, z_ref=stub.z)
+
+    def frames(self, index, stub_lists):
+        event = stimfile.StimEvent(slot=index)
+        event_id = index & fmt.mask(fmt.EVENT_ID_W)
+        bunch_id = (37 * index + 11) % 3564
+        by_lane = [[] for _ in range(fmt.N_LANE)]
+        for stubs in stub_lists:
+            for stub in stubs:
+                by_lane[stub.lane].append(stub)
+        for lane in range(fmt.N_LANE):
+            require(len(by_lane[lane]) <= fmt.N_STUB, f"lane {lane} holds more than 32 stubs")
+            beats = [fmt.pack_stub(self.module(stub), 0, 0, stub.bend) for stub in by_lane[lane]]
+            event.frames[lane] = stimfile.LaneFrame(
+                lane, 0, stimfile.make_tokens(fmt.lane_frame(lane, event_id, bunch_id, beats)))
+        return event
+
+    def event(self, stub_lists):
+        """One event; stub_lists holds the stubs of each lane in the order sent."""
+        self.events.append(self.frames(len(self.events), stub_lists))
+
+    def trial(self, stub_lists):
+        """Model result of a trial event. Its entries stay only if keep() follows."""
+        self.saved = (dict(self.entries), list(self.used))
+        self.pending = stub_lists
+        try:
+            event = self.frames(len(self.events), stub_lists)
+        except CaseError:
+            self.drop()
+            raise
+        stim = stimfile.Stim(writes=[], events=[event])
+        return model_events(stim, self.cfg)[0]
+
+    def keep(self):
+        self.event(self.pending)
+
+    def drop(self):
+        self.entries, self.used = self.saved
+
+    def writes(self):
+        replaced = {}
+        for key, entry in self.entries.items():
+            stub = Stub(*key)
+            for word, data in enumerate(fmt.pack_geo(self.geo_entry(stub))):
+                replaced[mtf_config.geo_addr(entry, word)] = data
+        return [(addr, replaced.get(addr, data)) for addr, data in self.base_writes]
+
+    def stim(self):
+        return stimfile.Stim(writes=self.writes(), events=list(self.events))
+
+
+# MODEL RUN
+def passing(cfg, fits):
+    """Fields of the tracks that pass the chi-square cut, duplicate removal and ownership,
+    in output order, before the cut to 24."""
+    saved = fmt.N_TRACK
+    try:
+        fmt.N_TRACK = 1 << 10
+        beats, _ = mtf_fit.track_select(cfg, fits)
+    finally:
+        fmt.N_TRACK = saved
+    return [fmt.unpack_track(beat) for beat in beats]
+
+
+def model_events(stim, cfg=None):
+    """Per event: EventLists, selected track fields, fields of every fit, flags and the
+    number of tracks passing selection."""
+    if cfg is None:
+        cfg = mtf_config.from_stim(stim)
+    events, _ = mtf_front.run_front(cfg, stim)
+    result = []
+    for ev in events:
+        fits = [mtf_fit.kf_fit(cfg, job) for job in mtf_fit.event_jobs(cfg, ev)]
+        beats, flags = mtf_fit.track_select(cfg, [beat for _, beat in fits])
+        tracks = [fmt.unpack_track(beat) for beat in beats]
+        flags["passing_tracks"] = passing(cfg, [beat for _, beat in fits])
+        flags["passing"] = len(flags["passing_tracks"])
+        result.append((ev, tracks, [fields for fields, _ in fits], flags))
+    return result
+
+
+# FIT-ID TIE OF THE PT SORT
+def tie_pairs(tracks):
+    """Neighbours in output order with equal |QPT|, as (first, second)."""
+    return [(tracks[i], tracks[i + 1]) for i in range(len(tracks) - 1)
+            if abs(tracks[i]["qpt"]) == abs(tracks[i + 1]["qpt"])]
+
+
+def tie_kind(first, second):
+    if (first["qpt"] < 0) != (second["qpt"] < 0):
+        return "opposite, positive first" if first["qpt"] > 0 else "opposite, negative first"
+    if first["fit_id"] >> 1 == second["fit_id"] >> 1:
+        return "same candidate"
+    return "same sign, two candidates"
+
+
+TIE_KINDS = ["same candidate", "same sign, two candidates", "opposite, negative first",
+             "opposite, positive first"]
+
+
+def draw_track(rng, qpt_range=(0.05, 0.3), phi0_range=(0.1, 0.9)):
+    qpt = rng.uniform(*qpt_range) * (1 if rng.random() < 0.5 else -1)
+    return {"qpt": qpt, "phi0": rng.uniform(*phi0_range) * toysim.OWNED_HALF,
+            "cot": rng.uniform(-0.15, 0.15), "z0": rng.uniform(-40.0, 40.0)}
+
+
+def tie_lists(rng, kind):
+    muon = draw_track(rng)
+    muon["qpt"] = abs(muon["qpt"])
+    base = track_stubs(**muon)
+    if kind == "same candidate":
+        # Same r-phi stubs with z moved by 40 mm: the two r-z combinations
+        # share no stub and their r-phi fits are the same.
+        return [base, [stub.shifted(dz=640) for stub in base]]
+    if kind == "same sign, two candidates":
+        # Every phi moved by exactly three Hough bins moves the seed bin by
+        # three and leaves the r-phi residuals unchanged.
+        if muon["phi0"] + 3 * toysim.BIN_WIDTH >= 0.95 * toysim.OWNED_HALF:
+            return None
+        return [base, [stub.shifted(dphi=3 << fmt.PHI_BIN_SHIFT) for stub in base]]
+    if kind == "opposite, negative first":
+        return [base, [stub.mirrored() for stub in base]]
+    # The positive track has a sixth layer that the r-z filter rejects, so its
+    # candidate counts one layer more and ranks first, while both fits use the
+    # same five layers.
+    inner = [stub for stub in base if stub.lane // 2 < fmt.N_LAYER - 1]
+    outer = [stub for stub in base if stub.lane // 2 == fmt.N_LAYER - 1]
+    return [inner + [stub.shifted(dz=-1600) for stub in outer],
+            [stub.mirrored() for stub in inner]]
+
+
+def tie_event(builder, rng, kind, tries=400):
+    """One event whose selected tracks hold an exact |QPT| tie of the given kind, with a
+    third track near phi0 zero."""
+    for _ in range(tries):
+        lists = tie_lists(rng, kind)
+        if lists is None:
+            continue
+        lists.append(track_stubs(**draw_track(rng, phi0_range=(-0.08, 0.08)), parity=1))
+        ev, tracks, _, _ = builder.trial(lists)
+        found = [pair for pair in tie_pairs(tracks) if tie_kind(*pair) == kind]
+        if found and len(tracks) == 3 and not any(track["sat"] for track in tracks):
+            builder.keep()
+            return
+        builder.drop()
+    raise CaseError(f"no exact |QPT| tie of kind '{kind}' in {tries} tries")
+
+
+def case_qpt_tie(rng):
+    builder = Builder()
+    for _ in range(3):
+        for kind in TIE_KINDS:
+            tie_event(builder, rng, kind)
+    stim = builder.stim()
+    seen = {kind: 0 for kind in TIE_KINDS}
+    for ev, tracks, _, _ in model_events(stim):
+        for first, second in tie_pairs(tracks):
+            require(first["fit_id"] < second["fit_id"], "tie not ordered by fit ID")
+            seen[tie_kind(first, second)] += 1
+    for kind in TIE_KINDS:
+        require(seen[kind] >= 3, f"tie '{kind}' lost in the whole stimulus")
+    return stim, ", ".join(f"{seen[kind]} {kind}" for kind in TIE_KINDS)
+
+
+# READOUT CAP
+def spread_tracks(rng, count, qpt_range=(0.02, 0.3)):
+    """Tracks spread over phi0 and q/pT."""
+    tracks = []
+    span = 1.8 * toysim.OWNED_HALF
+    for index in range(count):
+        muon = draw_track(rng, qpt_range)
+        muon["phi0"] = -0.9 * toysim.OWNED_HALF + (index + rng.uniform(0.3, 0.7)) * span / count
+        tracks.append(muon)
+    rng.shuffle(tracks)
+    return tracks
+
+
+def case_readout_cap(rng, over):
+    """Tracks are added one at a time until the readout keeps exactly the wanted number of
+    cells."""
+    builder = Builder()
+    targets = [25, 26, 31] if over else [24, 24, 24]
+    for wanted in targets:
+        for _ in range(200):
+            lists = []
+            kept = 0
+            for muon in spread_tracks(rng, 40):
+                lists.append(track_stubs(**muon, parity=int(rng.integers(2))))
+                ev, _, _, _ = builder.trial(lists)
+                kept = ev.n_kept_cells
+                if kept >= wanted:
+                    break
+                builder.drop()
+            if kept == wanted:
+                require(ev.n_cand == fmt.N_CAND and ev.cand_ovf == over,
+                        f"{wanted} kept cells give {ev.n_cand} candidates, overflow {ev.cand_ovf}")
+                builder.keep()
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event with exactly {wanted} kept cells")
+    return builder.stim(), f"kept cells per event {targets}"
+
+
+# COLLECTION CAP
+# Stubs of the filled layer on its even and odd lane in the order sent: "t"
+# is the track's own stub, "m" a stub at the same phi and another z, and "x"
+# a stub far away in phi that matches no candidate. Replay takes slot j of
+# both lanes in one cycle, even lane first.
+LIST_AT = ["tmmm/", "tm/mm", "t/mmm", "tmx/mxm"]
+LIST_OVER = ["tmm/mm", "tm/mmm", "tmm/mxm", "tmmmm/mmm"]
+
+
+def list_stubs(own, pattern, layer):
+    even, odd = pattern.split("/")
+    step = 48 * (1 + layer // 3)
+    odd_r = round((toysim.LAYER_RADIUS[layer] + toysim.MODULE_OFFSET) / toysim.R_LSB)
+    far = own.phi + (12 << fmt.PHI_BIN_SHIFT) * (1 if own.phi < 0 else -1)
+    stubs = []
+    for lane_sel, marks in enumerate((even, odd)):
+        lane = 2 * layer + lane_sel
+        r = odd_r if lane_sel else own.r
+        for position, mark in enumerate(marks):
+            z = own.z + step * (1 + position + 8 * lane_sel)
+            if mark == "t":
+                stubs.append(own)
+            elif mark == "m":
+                stubs.append(Stub(lane, own.phi, r, z, own.bend))
+            else:
+                stubs.append(Stub(lane, far, r, z, own.bend))
+    return stubs
+
+
+def case_list_cap(rng, over):
+    builder = Builder()
+    patterns = LIST_OVER if over else LIST_AT
+    refused_total = 0
+    for pattern in patterns:
+        for _ in range(200):
+            base = track_stubs(**draw_track(rng))
+            layer = int(rng.integers(1, fmt.N_LAYER - 1))
+            lists = [[stub for stub in base if stub.lane // 2 != layer],
+                     list_stubs(base[layer], pattern, layer)]
+            ev, tracks, _, _ = builder.trial(lists)
+            sizes = [len(cand.lists[layer]) for cand in ev.cands]
+            if tracks and sizes and max(sizes) == fmt.N_LIST and ev.list_full == over:
+                builder.keep()
+                refused_total += ev.list_full_count
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event fills a list with pattern {pattern}")
+    return builder.stim(), f"patterns {patterns}, {refused_total} matches refused"
+
+
+# SELECTION CAP
+def case_track_cap(rng, over):
+    """Candidates that each hold two tracks with the same r-phi stubs and z apart, and
+    single tracks.
+
+    The two r-z combinations of a pair share no stub, so both tracks pass
+    selection.
+    """
+    builder = Builder()
+    targets = [25, 26, 30] if over else [24, 24, 23]
+    for wanted in targets:
+        for _ in range(100):
+            lists = []
+            count = 0
+            for muon in spread_tracks(rng, 20):
+                base = track_stubs(**muon, parity=int(rng.integers(2)))
+                lists.append(base)
+                if count + 2 <= wanted:
+                    lists.append([stub.shifted(dz=640) for stub in base])
+                _, _, _, flags = builder.trial(lists)
+                count = flags["passing"]
+                if count >= wanted:
+                    break
+                builder.drop()
+            cut_tie = count > fmt.N_TRACK and tie_pairs(
+                flags["passing_tracks"][fmt.N_TRACK - 1:fmt.N_TRACK + 1])
+            if count == wanted and (wanted != 25 or cut_tie):
+                builder.keep()
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event with exactly {wanted} tracks passing selection")
+    checked = []
+    for ev, tracks, _, flags in model_events(builder.stim()):
+        checked.append(flags["passing"])
+        require(flags["track_ovf"] == (flags["passing"] > fmt.N_TRACK),
+                "TRACK_OVF does not follow the count")
+        require(len(tracks) == min(flags["passing"], fmt.N_TRACK), "N_TRACKS is not capped")
+    require(checked == targets, f"tracks passing selection per event {checked}, wanted {targets}")
+    summary = f"tracks passing selection per event {checked}"
+    if over:
+        summary += ", the 24th and 25th of the first event tie in |QPT|"
+    return builder.stim(), summary
+
+
+# FULL FIT LOAD
+def case_fit_full_load(rng, events):
+    """Consecutive events of 24 candidates with two six-layer combinations each, so 48 fits
+    start in every 36-cycle window. Two event patterns alternate, because every
+    distinct stub takes a geometry entry of its lane."""
+    builder = Builder()
+    patterns = []
+    for _ in range(2):
+        for _ in range(100):
+            lists = []
+            jobs = []
+            for muon in spread_tracks(rng, 30):
+                base = track_stubs(**muon, parity=int(rng.integers(2)))
+                lists += [base, [stub.shifted(dz=640) for stub in base]]
+                ev, _, fits, _ = builder.trial(lists)
+                jobs = fits
+                if len(jobs) >= 2 * fmt.N_CAND:
+                    break
+                builder.drop()
+            six = all(fields["layer_mask"] == (1 << fmt.N_LAYER) - 1 for fields in jobs)
+            if len(jobs) == 2 * fmt.N_CAND and six and ev.n_cand == fmt.N_CAND:
+                builder.keep()
+                patterns.append(lists)
+                break
+            builder.drop()
+        else:
+            raise CaseError("no event with 48 six-layer fit jobs")
+    builder.events = []
+    for index in range(events):
+        builder.event(patterns[index % 2])
+    return builder.stim(), f"48 six-layer fit jobs in each of {events} consecutive events"
+
+
+# EXACT COUNTERS
+def counts(stim_path):
+    """Counter and STATUS values that the output headers cannot give, from the model.
+
+    The model starts every fit job it builds, so no fit is dropped, and
+    KF_SAT follows every fit, selected or not.
+    """
+    stim = stimfile.read_stim(stim_path)
+    cfg = mtf_config.from_stim(stim)
+    events, _ = mtf_front.run_front(cfg, stim)
+    kf_sat = any(mtf_fit.kf_fit(cfg, job)[0]["sat"] for ev in events
+                 for job in mtf_fit.event_jobs(cfg, ev))
+    return {"LIST_FULL_CNT": sum(ev.list_full_count for ev in events), "FIT_DROP_CNT": 0,
+            "KF_SAT": int(kf_sat)}
+
+
+CASES = {
+    "qpt_tie": lambda rng: case_qpt_tie(rng),
+    "readout_cap_at": lambda rng: case_readout_cap(rng, False),
+    "readout_cap_over": lambda rng: case_readout_cap(rng, True),
+    "list_cap_at": lambda rng: case_list_cap(rng, False),
+    "list_cap_over": lambda rng: case_list_cap(rng, True),
+    "track_cap_at": lambda rng: case_track_cap(rng, False),
+    "track_cap_over": lambda rng: case_track_cap(rng, True),
+    "fit_full_load": lambda rng: case_fit_full_load(rng, 1000),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Stimulus of the exact-stub top-level cases.")
+    parser.add_argument("case", choices=sorted(CASES) + ["counts"],
+                        help="a case, or counts to print the exact counters of --stim")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--events", type=int, help="events of fit_full_load")
+    parser.add_argument("--out", help="stimulus file to write")
+    parser.add_argument("--stim", help="stimulus file to read for counts")
+    args = parser.parse_args(argv)
+    if args.case == "counts":
+        if not args.stim:
+            parser.error("counts needs --stim")
+        for name, value in counts(args.stim).items():
+            print(f"{name} {value}")
+        return
+    if not args.out:
+        parser.error(f"{args.case} needs --out")
+    import numpy as np
+    rng = np.random.default_rng(args.seed)
+    try:
+        if args.case == "fit_full_load" and args.events:
+            stim, summary = case_fit_full_load(rng, args.events)
+        else:
+            stim, summary = CASES[args.case](rng)
+    except CaseError as problem:
+        raise SystemExit(f"case_stim {args.case}: {problem}")
+    stimfile.write_stim(args.out, stim)
+    print(f"case_stim {args.case}: {len(stim.events)} events, {summary}", file=sys.stderr)
+
+
+if __name__ == "__main__":
+    main()
