@@ -127,6 +127,7 @@ module tb_top;
   string out_path;
   string post_stim_path;
   string post_exp_path;
+  string counts_path;
   longint unsigned watchdog_limit;
   bit verdict_done;
   logic [31:0] shadow[int unsigned];  // expected read value of each written address
@@ -134,6 +135,10 @@ module tb_top;
   longint unsigned first_slot;
   longint unsigned stall_cycles;  // sink stalls planned by the case
   bit lane_watch;  // look for the first lane transfer from lane_watch_from on
+  bit exact_loaded;  // counters that the headers only bound, from the model
+  longint unsigned exact_list_full;
+  longint unsigned exact_fit_drop;
+  bit exact_kf_sat;
   longint unsigned lane_watch_from;
   longint unsigned lane_watch_seen;
 
@@ -392,7 +397,14 @@ module tb_top;
         must[ST_LANE_ERR_LSB+lane] = 1'b1;
         may[ST_LANE_ERR_LSB+lane] = 1'b1;
       end
-    may[ST_KF_SAT] = 1'b1;  // a fit that was not selected may saturate
+    // A fit that was not selected may saturate, so only the model's count of
+    // every fit pins KF_SAT.
+    if (exact_loaded) begin
+      if (must[ST_KF_SAT] && !exact_kf_sat)
+        error("bench: a selected track saturated, but the model's counts give no KF_SAT");
+      must[ST_KF_SAT] = exact_kf_sat;
+    end
+    may[ST_KF_SAT] = exact_loaded ? exact_kf_sat : 1'b1;
     apb.read(REG_STATUS, status);
     if ((must & ~status) != 0)
       error($sformatf("STATUS 0x%08h lacks bits 0x%08h", status, must & ~status));
@@ -454,6 +466,62 @@ module tb_top;
     return 1'b1;
   endfunction
 
+  // EXACT COUNTERS
+  // A case may come with the model's values of the counts that the headers
+  // only flag, one "<name> <value>" line each.
+  function automatic bit load_counts(string path);
+    int fd;
+    string line;
+    string words[$];
+    int value;
+    bit seen[3];
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    seen = '{default: 1'b0};
+    while ($fgets(line, fd) > 0) begin
+      split(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !parse_decimal(words[1], value)) begin
+        error($sformatf("%s: bad line %s", path, line));
+        continue;
+      end
+      case (words[0])
+        "LIST_FULL_CNT": begin
+          exact_list_full = value;
+          seen[0] = 1'b1;
+        end
+        "FIT_DROP_CNT": begin
+          exact_fit_drop = value;
+          seen[1] = 1'b1;
+        end
+        "KF_SAT": begin
+          exact_kf_sat = value != 0;
+          seen[2] = 1'b1;
+        end
+        default: error($sformatf("%s: unknown count %s", path, words[0]));
+      endcase
+    end
+    $fclose(fd);
+    if (!(seen[0] && seen[1] && seen[2])) error($sformatf("%s lacks a count", path));
+    note($sformatf("%s: LIST_FULL_CNT %0d, FIT_DROP_CNT %0d, KF_SAT %0d", path, exact_list_full,
+                   exact_fit_drop, exact_kf_sat));
+    return 1'b1;
+  endfunction
+
+  function automatic void exact_count(int unsigned addr, longint unsigned value);
+    if (value < sb.count_min[addr] || value > sb.count_max[addr])
+      error($sformatf("bench: model count %0d of %s lies outside %0d to %0d from the headers",
+                      value, counter_name(addr), sb.count_min[addr], sb.count_max[addr]));
+    sb.count_min[addr] = value;
+    sb.count_max[addr] = value;
+  endfunction
+
+  function automatic void apply_exact_counts();
+    if (!exact_loaded) return;
+    exact_count(REG_LIST_FULL_CNT, exact_list_full);
+    exact_count(REG_FIT_DROP_CNT, exact_fit_drop);
+  endfunction
+
   // CASE PURPOSE CHECKS
   // Each case checks that its stimulus does what the case is about, so that
   // a generator change cannot turn it into a test of nothing.
@@ -464,6 +532,43 @@ module tb_top;
       for (int l = 0; l < N_LANE; l++)
         if ((lane < 0 || lane == l) && frames[i].lane_status(l) == code) count++;
     return count;
+  endfunction
+
+  function automatic int count_flag(ref out_frame frames[$], input int flag_bit);
+    int count = 0;
+    foreach (frames[i]) if (frames[i].header[flag_bit]) count++;
+    return count;
+  endfunction
+
+  function automatic int count_cand(ref out_frame frames[$], input int n_cand);
+    int count = 0;
+    foreach (frames[i]) if (frames[i].header[HEAD_N_CAND_LSB+:NCAND_W] == n_cand) count++;
+    return count;
+  endfunction
+
+  // Neighbours in track order with equal |QPT|: 0 same sign, 1 opposite
+  // signs with the positive track first, 2 opposite with the negative first.
+  function automatic void count_ties(ref out_frame frames[$], output int ties[3]);
+    int first;
+    int second;
+    ties = '{default: 0};
+    foreach (frames[i])
+      for (int j = 1; j < frames[i].track.size(); j++) begin
+        first = signed_field(frames[i].track[j-1], TRK_QPT_LSB, TRK_QPT_W);
+        second = signed_field(frames[i].track[j], TRK_QPT_LSB, TRK_QPT_W);
+        if (abs_int(first) != abs_int(second)) continue;
+        if (frames[i].track[j-1][TRK_FIT_ID_LSB+:FIT_ID_W] >=
+            frames[i].track[j][TRK_FIT_ID_LSB+:FIT_ID_W])
+          continue;
+        if ((first < 0) == (second < 0)) ties[0]++;
+        else if (first > 0) ties[1]++;
+        else ties[2]++;
+      end
+  endfunction
+
+  function automatic bit has_slot(stimulus stim, int slot);
+    foreach (stim.slot[i]) if (stim.slot[i] == slot) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int count_tracks(ref out_frame frames[$]);
@@ -487,6 +592,23 @@ module tb_top;
     if (!condition) error($sformatf("stimulus of %s does not %s", case_name, what));
   endfunction
 
+  function automatic bit exact_case(string name);
+    string names[] = '{
+        "qpt_tie",
+        "readout_cap_at",
+        "readout_cap_over",
+        "list_cap_at",
+        "list_cap_over",
+        "track_cap_at",
+        "track_cap_over",
+        "fit_full_load",
+        "en_traffic",
+        "relock_traffic"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void check_intent(stimulus stim, ref out_frame frames[$]);
     int count = 0;
     int masks[7];
@@ -494,7 +616,9 @@ module tb_top;
     bit low_qpt;
     bit edge_qpt;
     logic [31:0] owners;
+    int ties[3];
     require(frames.size() != 0, "release any event");
+    if (exact_case(case_name)) require(exact_loaded, "come with the model's exact counts");
     case (case_name)
       "single_muon", "multi_muon", "fit_accuracy", "back_to_back", "phi_edge", "overlap_stubs":
       require(count_tracks(frames) != 0, "give any track");
@@ -570,6 +694,59 @@ module tb_top;
         require(count != 0, "store an overlap stub");
       end
       "record_fifo_stall": require(frames.size() >= 24, "hold 24 events");
+      "qpt_tie": begin
+        count_ties(frames, ties);
+        require(ties[0] >= 6, "tie |QPT| between tracks of one sign");
+        require(ties[1] >= 3 && ties[2] >= 3,
+                "tie |QPT| between opposite signs with either sign first");
+      end
+      "readout_cap_at": begin
+        require(count_cand(frames, N_CAND) == frames.size(), "fill the candidate cap");
+        require(count_flag(frames, HEAD_CAND_OVF_BIT) == 0, "stay at the candidate cap");
+      end
+      "readout_cap_over": begin
+        require(count_cand(frames, N_CAND) == frames.size(), "fill the candidate cap");
+        require(count_flag(frames, HEAD_CAND_OVF_BIT) == frames.size(), "pass the candidate cap");
+      end
+      "list_cap_at": require(count_flag(frames, HEAD_LIST_FULL_BIT) == 0 && exact_list_full == 0,
+                             "stay at the list cap");
+      "list_cap_over": begin
+        require(count_flag(frames, HEAD_LIST_FULL_BIT) == frames.size(), "pass the list cap");
+        require(exact_list_full > frames.size(), "refuse more than one match in an event");
+      end
+      "track_cap_at": begin
+        count = 0;
+        foreach (frames[i]) if (frames[i].n_tracks() == N_TRACK) count++;
+        require(count != 0, "select 24 tracks");
+        require(count_flag(frames, HEAD_TRACK_OVF_BIT) == 0, "stay at the track cap");
+      end
+      "track_cap_over": begin
+        count = 0;
+        foreach (frames[i]) if (frames[i].n_tracks() == N_TRACK) count++;
+        require(count == frames.size() && count_flag(frames, HEAD_TRACK_OVF_BIT) == frames.size(),
+                "pass the track cap");
+      end
+      "fit_full_load": begin
+        require(stim.slot.size() >= 1000 && stim.slot[$] == stim.slot.size() - 1,
+                "hold 1,000 events in consecutive slots");
+        count = 0;
+        foreach (frames[i])
+          foreach (frames[i].track[j])
+            if (frames[i].track[j][TRK_MASK_LSB+:N_LAYER] != '1) count++;
+        require(count_cand(frames, N_CAND) == frames.size() && count == 0,
+                "give 24 candidates and six-layer tracks in every event");
+      end
+      "en_traffic": begin
+        count = 0;
+        for (int slot = 10; slot <= 18; slot += 2) if (has_slot(stim, slot)) count++;
+        require(count == 5, "send events in slots 10 to 18");
+        require(frames.size() == stim.slot.size() - 3, "leave three events while disabled");
+      end
+      "relock_traffic": begin
+        require(stim.slot.size() > 22 && stim.slot[0] == 0 && stim.slot[$] == stim.slot.size() - 1,
+                "send events in consecutive slots up to 22");
+        require(frames.size() == stim.slot.size() - 2, "leave two events late");
+      end
       "long_stall": require(frames.size() >= 40, "hold 40 events");
       default: ;
     endcase
@@ -584,7 +761,8 @@ module tb_top;
       if (timer.late[lane] != 0) lanes_late++;
       late_total += timer.late[lane];
     end
-    if ((case_name == "record_fifo_stall" || case_name == "full_rate" || case_name == "cand_cap")
+    if ((case_name == "record_fifo_stall" || case_name == "full_rate" || case_name == "cand_cap"
+         || case_name == "fit_full_load")
         && sb.frames_dropped != 0)
       error($sformatf("%0d events dropped", sb.frames_dropped));
     if (case_name == "long_stall" && sb.frames_dropped == 0)
@@ -593,6 +771,10 @@ module tb_top;
     if (case_name == "skew9" && late_total == 0) error("no lane was late with a skew of 9");
     if (case_name == "late_lane_50" && lanes_late != 1)
       error($sformatf("%0d lanes sent late frames, expected one", lanes_late));
+    if (case_name == "relock_traffic" && late_total != 2 * N_LANE)
+      error($sformatf("%0d late frames after two relocks, expected %0d", late_total, 2 * N_LANE));
+    if (case_name == "en_traffic" && late_total != 0)
+      error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
     if (sb.timing_checks != sb.frames_received)
       error($sformatf("header timing checked for %0d of %0d frames", sb.timing_checks,
                       sb.frames_received));
@@ -605,8 +787,28 @@ module tb_top;
     note($sformatf("tready low for %0d cycles", cycles));
   endtask
 
+  // A CTRL write whose access phase completes in cycle "at", where slot k
+  // starts in cycle first_slot + 36 k and every lane sends at skew 0.
+  task automatic control_write_at(longint unsigned at, logic [31:0] data);
+    wait_until(at - 1);
+    reg_write(REG_CTRL, data);
+    if (apb.done_cycle != at)
+      error($sformatf("bench: CTRL write completed in cycle %0d, planned for %0d", apb.done_cycle,
+                      at));
+  endtask
+
   task automatic case_activity();
-    if (case_name == "record_fifo_stall") begin
+    if (case_name == "en_traffic") begin
+      // In the empty slots after the frames of slots 10 and 16 have ended
+      control_write_at(first_slot + EVENT_PERIOD * 11 + 10, 32'h0);
+      control_write_at(first_slot + EVENT_PERIOD * 17 + 10, 32'h1 << CTRL_EN_BIT);
+    end else if (case_name == "relock_traffic") begin
+      // Between two windows, then inside a window after its headers
+      control_write_at(first_slot + EVENT_PERIOD * 8 + 18,
+                       (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+      control_write_at(first_slot + EVENT_PERIOD * 20 + 4,
+                       (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+    end else if (case_name == "record_fifo_stall") begin
       stall_after(2, 2);
       stall_after(6, EVENT_PERIOD);
       // Seven records are held with tready high, so eight slots of stall fill
@@ -629,6 +831,7 @@ module tb_top;
     out_frame frames[$];
     stim = new;
     if (!load_phase(stim_path, exp_path, stim, frames)) return;
+    exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
     stall_cycles = planned_stalls();
     watchdog_limit = cycle + run_length(stim);
@@ -642,6 +845,7 @@ module tb_top;
     join_none
     wait_traffic_end(stim, first_slot);
     sb.finish_phase();
+    apply_exact_counts();
     check_outcome();
     end_checks();
   endtask
@@ -930,7 +1134,17 @@ module tb_top;
         "qpt_edges",
         "missing_lane_phase",
         "late_lane_50",
-        "long_stall"
+        "long_stall",
+        "qpt_tie",
+        "readout_cap_at",
+        "readout_cap_over",
+        "list_cap_at",
+        "list_cap_over",
+        "track_cap_at",
+        "track_cap_over",
+        "fit_full_load",
+        "en_traffic",
+        "relock_traffic"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -956,6 +1170,7 @@ module tb_top;
     if (!$value$plusargs("out=%s", out_path)) out_path = {base, "_tracks.out"};
     if (!$value$plusargs("stim2=%s", post_stim_path)) post_stim_path = {base, "_post.hex"};
     if (!$value$plusargs("exp2=%s", post_exp_path)) post_exp_path = {base, "_post.exp"};
+    if (!$value$plusargs("counts=%s", counts_path)) counts_path = {base, ".cnt"};
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 200000;
     if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
         && case_name != "reset_dp"
@@ -993,6 +1208,7 @@ module tb_top;
     sink_ever_low = 1'b0;
     stall_cycles = 0;
     lane_watch = 1'b0;
+    exact_loaded = 1'b0;
     watchdog_limit = 200000;
     rst_n = 1'b0;
     presetn = 1'b0;
