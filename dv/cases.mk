@@ -39,6 +39,7 @@ TOP_CASES += track_cap_over
 TOP_CASES += fit_full_load
 TOP_CASES += en_traffic
 TOP_CASES += relock_traffic
+TOP_CASES += kf_sat_unselected
 
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk

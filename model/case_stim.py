@@ -424,6 +424,31 @@ def case_fit_full_load(rng, events):
     return builder.stim(), f"48 six-layer fit jobs in each of {events} consecutive events"
 
 
+# SATURATION OF A FIT THAT IS NOT SELECTED
+def case_kf_sat_unselected(rng):
+    """Each event holds a track with cot(theta) just under 2 whose fitted COT saturates
+    and whose phi0 lies outside the owned range, so ownership removes it, and a
+    track that is selected without saturation. The track near cot(theta) 2
+    has five layers to keep z in the entry format."""
+    builder = Builder()
+    for _ in range(4):
+        for _ in range(2000):
+            side = 1 if rng.random() < 0.5 else -1
+            steep = track_stubs(qpt=rng.uniform(0.05, 0.3) * side,
+                                phi0=side * rng.uniform(30.2, 31.6) * toysim.BIN_WIDTH,
+                                cot=rng.uniform(1.995, 2.0), z0=rng.uniform(-30.0, 0.0),
+                                layers=range(fmt.N_LAYER - 1))
+            plain = track_stubs(**draw_track(rng, phi0_range=(-0.5, 0.5)), parity=1)
+            _, tracks, fits, flags = builder.trial([steep, plain])
+            if (len(tracks) == 1 and not flags["sat"] and any(fields["sat"] for fields in fits)):
+                builder.keep()
+                break
+            builder.drop()
+        else:
+            raise CaseError("no event with a saturated fit that is not selected")
+    return builder.stim(), "a saturated fit outside the owned range in every event"
+
+
 # EXACT COUNTERS
 def counts(stim_path):
     """Counter and STATUS values that the output headers cannot give, from the model.
@@ -449,6 +474,7 @@ CASES = {
     "track_cap_at": lambda rng: case_track_cap(rng, False),
     "track_cap_over": lambda rng: case_track_cap(rng, True),
     "fit_full_load": lambda rng: case_fit_full_load(rng, 1000),
+    "kf_sat_unselected": case_kf_sat_unselected,
 }
 
 

@@ -603,7 +603,8 @@ module tb_top;
         "track_cap_over",
         "fit_full_load",
         "en_traffic",
-        "relock_traffic"
+        "relock_traffic",
+        "kf_sat_unselected"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -747,6 +748,9 @@ module tb_top;
                 "send events in consecutive slots up to 22");
         require(frames.size() == stim.slot.size() - 2, "leave two events late");
       end
+      "kf_sat_unselected":
+      require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == 0 && count_tracks(frames) != 0,
+              "saturate a fit that is not selected");
       "long_stall": require(frames.size() >= 40, "hold 40 events");
       default: ;
     endcase
@@ -1144,7 +1148,8 @@ module tb_top;
         "track_cap_over",
         "fit_full_load",
         "en_traffic",
-        "relock_traffic"
+        "relock_traffic",
+        "kf_sat_unselected"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
