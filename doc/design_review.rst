@@ -52,7 +52,7 @@ and the test that covers it. ``S`` is the event's slot start.
        free, so fits had nowhere to wait at full load.
      - High
      - A 16-entry pending-fit FIFO ahead of the dispatcher.
-     - ``cand_cap``, Kalman unit bench
+     - ``fit_full_load``, Kalman unit bench
    * - Lane-owned geometry banks cannot take every split of 1,024 modules (five
        lanes of 65 modules need 17 banks).
      - Medium
@@ -72,14 +72,15 @@ and the test that covers it. ``S`` is the event's slot start.
    * - Ties made selections depend on arrival order.
      - Medium
      - Every selection ends in a unique key, listed in the architecture notes.
-     - ``overlap_stubs``, ``equal_qpt_pair``, model tests
+     - ``overlap_stubs``, ``list_cap_over``, ``readout_cap_at``,
+       ``track_cap_over``, ``qpt_tie``, model tests
    * - Greedy dispatch leaves freed engine slots empty between events, and
        under sustained full load the seventh event loses 8 fits.
      - High
      - Fits start on a fixed calendar: two starts in each of the first 8 of
        every 12 cycles, each tied to one engine slot and repeating every 96
        cycles, so every 36-cycle window offers 48 starts.
-     - ``cand_cap``, ``full_rate``, Kalman unit bench
+     - ``fit_full_load``, Kalman unit bench
    * - Releasing an event 8 cycles late when a lane is missing shifted every
        later event, so the output latency was no longer fixed.
      - Medium
@@ -103,3 +104,12 @@ and the test that covers it. ``S`` is the event's slot start.
      - A frame-open flag, cleared only by a trailer or by both resets, makes the
        output send an abort trailer before the next header.
      - ``reset_mid_frame``
+
+Every test named in the last column passed in the same tree. The tie keys
+are reached as follows: the closest stub on lower (lane, slot) in
+``overlap_stubs``, the order within a replay cycle in ``list_cap_over``,
+cells of equal count in one column in ``readout_cap_at``, the seed index and
+the cut to 24 in ``track_cap_over``, and the fit ID of the pT sort in
+``qpt_tie``. Counted with the model, ``cand_cap`` starts 23 to 29 fits per
+event and ``full_rate`` about one, so neither fills the pending-fit FIFO or
+the calendar, which is why ``fit_full_load`` covers those two rows.

@@ -79,6 +79,11 @@ its name unless a plusarg names them:
    * - ``+stim2``, ``+exp2``
      - ``X_post.hex``, ``X_post.exp``
      - Events after a reset in mid-traffic, run through the model on their own
+   * - ``+counts``
+     - ``X.cnt``
+     - The model's ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and ``KF_SAT`` for the
+       whole run, one ``<name> <value>`` line each, written by
+       ``model/case_stim.py counts``
    * - ``+seed``
      - 1
      - Seed of the random ``tready`` pattern
@@ -170,13 +175,15 @@ Checks
   or ``STATUS.OUT_TRUNC``.
 - Counters must lie in the range given by the expected headers and the
   received beats. The range is exact when no reset cut the run. It widens
-  for events that were in flight at a reset, and ``LIST_FULL_CNT`` and
-  ``FIT_DROP_CNT`` count stub matches and fit jobs, so their headers only
-  bound them from below. ``LATE_FRAME_CNT`` must equal the bench timer's
+  for events that were in flight at a reset. ``LIST_FULL_CNT`` and
+  ``FIT_DROP_CNT`` count stub matches and fit jobs, so the headers only
+  bound them from below. A case that comes with the model's counts file
+  checks them exactly. ``LATE_FRAME_CNT`` must equal the bench timer's
   count.
 - Every ``STATUS`` bit that an event or a late frame caused must be set, and
   no bit may be set without a cause. ``KF_SAT`` may also be set by a fit
-  that was not selected. ``irq`` must equal the OR of ``STATUS`` and
+  that was not selected, so it is exact only in a case with the model's
+  counts file, which covers every fit. ``irq`` must equal the OR of ``STATUS`` and
   ``IRQ_EN`` two cycles after a register write.
 - Each case checks that its stimulus does what the case is about (for
   example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
@@ -222,7 +229,12 @@ Test plan
 ---------
 
 Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
-checkers, from random flop values. The APB bus model leaves one idle cycle
+checkers, from random flop values. The cases from ``qpt_tie`` to
+``fit_full_load`` take their stubs from ``model/case_stim.py``, which gives
+every stub a geometry entry of its own so that its phi, r and z are exact,
+and stops unless the model shows what the case is about. These cases,
+``kf_sat_unselected`` and the two control cases check ``LIST_FULL_CNT``,
+``FIT_DROP_CNT`` and ``STATUS.KF_SAT`` exactly. The APB bus model leaves one idle cycle
 between transfers, except in ``apb_back_to_back``. The status column is from
 the last run of ``.ci/run`` on a clean clone. ``apb_back_to_back`` fails:
 APB transfers issued back to back (``psel`` held high from an access phase
@@ -331,6 +343,54 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
      - Fails, listed as a known issue
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
+     - Passes
+   * - ``qpt_tie``
+     - Exact ties of fitted ``|QPT|``: two combinations of one candidate, two
+       candidates of one sign, and opposite signs with either sign holding
+       the lower fit ID. Each tie is ordered by fit ID
+     - Passes
+   * - ``readout_cap_at``
+     - Exactly 24 cells kept by the readout: 24 candidates, no ``CAND_OVF``
+     - Passes
+   * - ``readout_cap_over``
+     - 25, 26 and 31 cells kept: 24 candidates, ``CAND_OVF`` in the header,
+       ``CAND_OVF_CNT`` and ``STATUS``
+     - Passes
+   * - ``list_cap_at``
+     - Exactly 4 stubs on a layer of a candidate, also with the fourth in the
+       last replay cycle that matches: no ``LIST_FULL``, ``LIST_FULL_CNT`` 0
+     - Passes
+   * - ``list_cap_over``
+     - 5 and 8 stubs on a layer, also with the fourth and fifth in one replay
+       cycle: ``LIST_FULL`` and the exact ``LIST_FULL_CNT`` from the model
+     - Passes
+   * - ``track_cap_at``
+     - 24 and 23 tracks passing selection: no ``TRACK_OVF``
+     - Passes
+   * - ``track_cap_over``
+     - 25, 26 and 30 tracks passing selection: 24 sent, ``TRACK_OVF`` and
+       ``STATUS``. The 24th and 25th track of one event tie in ``|QPT|``, so
+       the cut takes the lower fit ID
+     - Passes
+   * - ``fit_full_load``
+     - 1,000 events in consecutive slots with 24 candidates of two six-layer
+       combinations each, so 48 fits start in every 36-cycle window, with no
+       fit dropped and ``FIT_DROP_CNT`` 0
+     - Passes
+   * - ``en_traffic``
+     - ``CTRL.EN`` cleared while earlier events are in flight and set again
+       six slots later: those events complete, the three events sent while it
+       is clear are discarded and not counted late
+     - Passes
+   * - ``relock_traffic``
+     - ``CTRL.RELOCK`` in traffic of consecutive slots, between two windows and
+       inside a window after its headers: the next event is late on every
+       lane, the one after relocks the timer
+     - Passes
+   * - ``kf_sat_unselected``
+     - A fit whose ``COT`` saturates and whose phi0 lies outside the owned
+       range, next to a selected track: ``STATUS.KF_SAT`` set, header ``SAT``
+       clear
      - Passes
 
 Formal
