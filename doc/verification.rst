@@ -229,18 +229,22 @@ Test plan
 ---------
 
 Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
-checkers, from random flop values. The cases from ``qpt_tie`` to
-``fit_full_load`` take their stubs from ``model/case_stim.py``, which gives
-every stub a geometry entry of its own so that its phi, r and z are exact,
-and stops unless the model shows what the case is about. These cases,
-``kf_sat_unselected`` and the two control cases check ``LIST_FULL_CNT``,
-``FIT_DROP_CNT`` and ``STATUS.KF_SAT`` exactly. The APB bus model leaves one idle cycle
+checkers, from random flop values. The APB bus model leaves one idle cycle
 between transfers, except in ``apb_back_to_back``. The status column is from
-the last run of ``.ci/run`` on a clean clone. ``apb_back_to_back`` fails:
-APB transfers issued back to back (``psel`` held high from an access phase
-into the next setup phase) are lost in the top-level bench, a write has no
-effect and a read returns the data of the previous read. The same bus model
+the last run of ``.ci/run`` on a clean clone, except for the eleven cases
+from ``qpt_tie`` on, which were run one at a time in this tree and not yet
+by ``.ci/run``. ``apb_back_to_back`` fails: APB transfers issued back to
+back (``psel`` held high from an access phase into the next setup phase) are
+lost in the top-level bench, a write has no effect and a read returns the
+data of the previous read. The same bus model
 against ``mtf_regs`` alone completes such transfers, so the cause is open.
+
+The cases from ``qpt_tie`` to ``fit_full_load`` and ``kf_sat_unselected``
+take their stubs from ``model/case_stim.py``. It gives every stub a geometry
+entry of its own, so that its phi, r and z are exact, and it stops unless the
+model shows what the case is about. These cases and the two control cases
+(``en_traffic``, ``relock_traffic``) check ``LIST_FULL_CNT``,
+``FIT_DROP_CNT`` and ``STATUS.KF_SAT`` exactly.
 
 .. list-table::
    :header-rows: 1
