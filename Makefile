@@ -215,5 +215,38 @@ accuracy:
 	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
 	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
+# MUTANTS
+# dv/mutants/run.py plants each row of dv/mutants/table.rst in its own copy of
+# rtl/ under build/mutants/<id>/, builds the row's bench there and runs only
+# the row's test. An unchanged copy is built and its tests must pass first.
+# A row passes when it is killed, has left the table, or survives with an
+# eqy proof (dv/mutants/<id>.eqy) or a waiver recorded in the table. The
+# benches build through ccache, so a mutant recompiles only its own module.
+MUTANT_JOBS ?= 3
+MUTANT_BUILD_JOBS ?= 2
+MUTANT_OPT ?= -O1
+MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
+
+.PHONY: mutants mutants-run
+mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY))
+
+mutants-run:
+	@mkdir -p build/mutants; \
+	if ! command -v ccache > /dev/null; then echo "FAIL mutants (ccache not on PATH)"; exit 1; fi; \
+	export CCACHE_DIR=$${CCACHE_DIR:-$(CURDIR)/build/ccache} CCACHE_BASEDIR=$(CURDIR); \
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	  --base-jobs $(VERILATOR_JOBS) --opt=$(MUTANT_OPT) $(MUTANTS) 2>&1 | tee build/mutants/run.log
+
+# The gate of an equivalence proof is the mutant's copy of rtl/, so the
+# mutant is planted first.
+mutants/eqy/%:
+	@mkdir -p build/mutants; log=build/mutants/$*.eqy.log; \
+	if ! $(PYTHON) dv/mutants/run.py --plant-only $* > $$log 2>&1; then \
+	  echo "FAIL mutants/eqy/$* (mutant not planted, see $$log)"; exit 1; fi; \
+	if timeout $(FORMAL_TIMEOUT) eqy -f -d build/mutants/$*/eqy dv/mutants/$*.eqy >> $$log 2>&1 \
+	  && grep -q 'Successfully proved designs equivalent' $$log; then \
+	  echo "PASS mutants/eqy/$*"; \
+	else echo "FAIL mutants/eqy/$* (see $$log)"; tail -n 3 $$log | sed 's/^/  /'; exit 1; fi
+
 clean:
 	rm -rf build/lint build/model build/unit build/top build/elab build/ci

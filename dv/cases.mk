@@ -29,6 +29,7 @@ TOP_CASES += reset_apb
 TOP_CASES += apb_regs
 TOP_CASES += apb_back_to_back
 TOP_CASES += long_stall
+TOP_CASES += overlong_frame
 
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk

@@ -522,6 +522,8 @@ module tb_top;
         require(count != 0, "mismatch a middle lane");
       end
       "crc_error": require(count_status(frames, LSTAT_CRC) != 0, "give a CRC error");
+      "overlong_frame":
+      require(count_status(frames, LSTAT_OVERLONG) != 0, "send an overlong frame");
       "missing_lane_phase":
       require(count_status(frames, LSTAT_MISSING) != 0 && frames.size() > 2, "miss a lane");
       "cand_cap": begin
@@ -930,7 +932,8 @@ module tb_top;
         "qpt_edges",
         "missing_lane_phase",
         "late_lane_50",
-        "long_stall"
+        "long_stall",
+        "overlong_frame"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
