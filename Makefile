@@ -243,7 +243,7 @@ mutants/eqy/%:
 	@mkdir -p build/mutants; log=build/mutants/$*.eqy.log; \
 	if ! $(PYTHON) dv/mutants/run.py --plant-only $* > $$log 2>&1; then \
 	  echo "FAIL mutants/eqy/$* (mutant not planted, see $$log)"; exit 1; fi; \
-	if timeout $(FORMAL_TIMEOUT) eqy -f -d build/mutants/$*/eqy dv/mutants/$*.eqy >> $$log 2>&1 \
+	if timeout $(FORMAL_TIMEOUT) eqy -j $(MUTANT_JOBS) -f -d build/mutants/$*/eqy dv/mutants/$*.eqy >> $$log 2>&1 \
 	  && grep -q 'Successfully proved designs equivalent' $$log; then \
 	  echo "PASS mutants/eqy/$*"; \
 	else echo "FAIL mutants/eqy/$* (see $$log)"; tail -n 3 $$log | sed 's/^/  /'; exit 1; fi

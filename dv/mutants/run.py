@@ -209,6 +209,28 @@ def expected(row):
     return "not run"
 
 
+def try_tests(rows, args):
+    """Runs other tests of one bench on the selected rows, to find a test that
+    kills a survivor. The unchanged bench must pass them first."""
+    bench = bench_of(args.tries[0])
+    if any(bench_of(test) != bench for test in args.tries):
+        sys.exit("FAIL mutants (--try takes tests of one bench)")
+    trial = [dict(row, test=test) for row in rows[:1] for test in args.tries]
+    prepare(trial, args)
+    for row in rows:
+        work, gone = tree(row["id"], [row])
+        if gone:
+            sys.exit(f"{row['id']}: {gone}")
+        ok, log = build(work, bench, args.build_jobs, args.opt)
+        if not ok:
+            sys.exit(f"{row['id']}: does not build (see {log})")
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for test, (failed, reason, log, seconds) in zip(args.tries, pool.map(
+                    lambda test: run_test(work, bench, test, args.timeout), args.tries)):
+                outcome = {True: "killed", False: "survived", None: "undecided"}[failed]
+                print(f"{row['id']} {test}: {outcome} ({reason}, {seconds:.0f} s)", flush=True)
+
+
 def record(outcomes):
     """Writes each outcome into the table. A survivor keeps a recorded proof
     or waiver, and a killed row keeps only the test and the first error."""
@@ -246,6 +268,8 @@ def main():
     parser.add_argument("--results", default=f"{ROOT}/results.csv")
     parser.add_argument("--plant-only", action="store_true",
                         help="only write build/mutants/<id>/rtl/ with the mutant planted")
+    parser.add_argument("--try", dest="tries", nargs="+", metavar="TEST",
+                        help="run these tests of one bench on each selected row, without a verdict")
     parser.add_argument("--record", action="store_true",
                         help="write the outcomes into the table's result column")
     args = parser.parse_args()
@@ -259,6 +283,9 @@ def main():
             if gone:
                 sys.exit(f"{row['id']}: {gone}")
             print(f"{row['id']}: planted in {row['file']} line {row['placed']}")
+        return
+    if args.tries:
+        try_tests(rows, args)
         return
     start = time.time()
     prepare(rows, args)

@@ -1,0 +1,15 @@
+[gold]
+read_slang -Irtl rtl/mtf_crc16_64.v --top mtf_crc16_64
+hierarchy -top mtf_crc16_64
+proc
+opt_clean -purge
+
+[gate]
+read_slang -Ibuild/mutants/M01/rtl build/mutants/M01/rtl/mtf_crc16_64.v --top mtf_crc16_64
+hierarchy -top mtf_crc16_64
+proc
+opt_clean -purge
+
+[strategy sat]
+use sat
+depth 5
