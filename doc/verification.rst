@@ -485,3 +485,54 @@ a note in the log, when a bench breaks it (the overload segment of the
 with the file added because their file lists name their own checkers only,
 and in every top-level case of the last ``.ci/run``, whose bench compiles
 ``dv/checkers/checkers.f``.
+
+Mutants
+-------
+
+The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
+lists 30 one-line faults, half in control logic and half in the datapath,
+each with the test that should catch it. ``make mutants`` plants every row in
+its own copy of ``rtl/`` under ``build/mutants/<id>/``, never in the product
+RTL, builds the row's bench there and runs only the row's test. A row is
+killed when its test fails, an assertion fires or the bench's cycle watchdog
+ends the run. A build error or a wall-clock time-out is never a kill. Before
+the rows, an unchanged copy is built in the same way, and every test named in
+the table must pass on it.
+
+A survivor gets a stronger test, or an equivalence proof with eqy
+(``dv/mutants/<id>.eqy``), which ``make mutants`` runs as
+``mutants/eqy/<id>`` against the planted copy. The table records the result
+of every row, and the target fails when a row is not killed, proven
+equivalent or waived in the table.
+
+Of the 30 rows, M22 has left the table because its line is gone, and M25
+because Verilator refuses the mutant (the comparison is constant for the
+first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 21 are
+killed, M01 and M30 are proven equivalent, and M03 and M24 are waived with
+their reasons in the table. Three survive, so ``make mutants`` fails:
+
+- M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows).
+  No test drives a Kalman update into that clamp. ``unit/kf`` and eight
+  top-level cases were tried.
+- M14 (``mtf_link_rx``, the slot timer stops when the lock is lost with an
+  event in flight). It survives ``apb_regs``, so the ``CTRL.RELOCK`` there
+  does not reach the timer while an event is in flight. A relock written
+  between a window's end and the deadline of that window's event should
+  catch it, but that case was not written.
+- M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0).
+  Every count drops by one modulo 8. The count only decides between two
+  fits that share stubs, so both counts are at least one, none wraps, and no
+  decision changes. The mutant is equivalent by this reasoning, but its
+  count registers differ, so eqy cannot prove it without that invariant.
+
+The whole run (``make mutants-run``, three rows at a time with two make
+jobs each) took 83 minutes on the shared 8-core machine, under a load
+average of 30 to 60 from other jobs. The unchanged builds and their tests
+took 6 minutes with the top-level C++ already in the cache. A unit-bench row
+took 0.5 to 5 minutes and a top-level row 4 to 16 minutes. M14 and M26 change
+their module's header, so they recompiled the whole bench, in 51 and 22
+minutes. An unchanged top-level bench at ``-O1`` took 19 minutes (9 minutes of
+CPU) with three jobs, when only its ``-O0`` files were in the cache. The run therefore does not fit
+in a 30-minute CI run on such a machine. At ``-O1`` a top-level case runs as
+fast as in the ``-Os`` bench of ``make test`` (7 s of CPU for
+``single_muon``), and at ``-O0`` it ran ten times slower.

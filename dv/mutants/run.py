@@ -123,9 +123,9 @@ def verdict(log_path, rc, timed_out):
         text = log.read()
     if timed_out:
         return None, "wall-clock time-out"
-    first = re.search(r"^(FAIL.*|%(Error|Fatal).*)$", text, re.M)
+    first = re.search(r"^(FAIL|.*%(Error|Fatal)).*$", text, re.M)
     if first:
-        return True, first.group(1)[:160]
+        return True, first.group(0)[:160]
     if rc != 0:
         return True, f"exit {rc}"
     if not re.search(r"^PASS", text, re.M):
