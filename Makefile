@@ -221,14 +221,19 @@ accuracy:
 # the row's test. An unchanged copy is built and its tests must pass first.
 # A row passes when it is killed, has left the table, or survives with an
 # eqy proof (dv/mutants/<id>.eqy) or a waiver recorded in the table. The
-# benches build through ccache, so a mutant recompiles only its own module.
+# benches build through ccache, so a mutant recompiles only its own module,
+# or the whole bench when the fault changes the module's header.
 MUTANT_JOBS ?= 3
 MUTANT_BUILD_JOBS ?= 2
 MUTANT_OPT ?= -O1
 MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 
+# The proofs plant their gates in the same directories as the run, so they
+# follow it instead of running beside it.
 .PHONY: mutants mutants-run
-mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY))
+mutants:
+	@rc=0; $(MAKE) mutants-run || rc=1; \
+	$(MAKE) $(addprefix mutants/eqy/,$(MUTANT_EQY)) || rc=1; exit $$rc
 
 mutants-run:
 	@mkdir -p build/mutants; \
