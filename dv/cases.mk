@@ -40,6 +40,7 @@ TOP_CASES += fit_full_load
 TOP_CASES += en_traffic
 TOP_CASES += relock_traffic
 TOP_CASES += kf_sat_unselected
+TOP_CASES += overlong_frame
 
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
