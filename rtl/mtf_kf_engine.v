@@ -79,16 +79,20 @@ module mtf_kf_engine (
   reg [KF_UPD_LAT:1] ent_valid;
   reg [KF_UPD_LAT:1] ent_first;
   reg [KF_UPD_LAT:1] ent_last;
+  reg [KF_UPD_LAT:1] ent_hit;
+  wire op_hit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ent_valid <= {KF_UPD_LAT{1'b0}};
       ent_first <= {KF_UPD_LAT{1'b0}};
       ent_last  <= {KF_UPD_LAT{1'b0}};
+      ent_hit   <= {KF_UPD_LAT{1'b0}};
     end else begin
       ent_valid <= {ent_valid[KF_UPD_LAT-1:1], active};
       ent_first <= {ent_first[KF_UPD_LAT-1:1], start};
       ent_last  <= {ent_last[KF_UPD_LAT-1:1], active && (round_now == LAST_ROUND[ROUND_W-1:0])};
+      ent_hit   <= {ent_hit[KF_UPD_LAT-1:1], active && op_hit};
     end
   end
 
@@ -158,6 +162,8 @@ module mtf_kf_engine (
   wire [RING_W-1:0] wb_addr;
   wire upd_valid;
   wire upd_hit;
+  wire out_valid;
+  wire out_hit;
   wire [PRAM_W-1:0] upd_p;
   wire [2*KF_XS_W-1:0] upd_x;
   wire upd_sat;
@@ -165,7 +171,12 @@ module mtf_kf_engine (
 
   assign x_raddr = ring_slot - X_LEAD[RING_W-1:0];
   assign wb_addr = ring_slot - KF_UPD_LAT[RING_W-1:0];
-  assign wb_en   = upd_valid && (upd_hit || ent_first[KF_UPD_LAT]);
+  assign wb_en = upd_valid && (upd_hit || ent_first[KF_UPD_LAT]);
+
+  // Retire and write-back follow the ring schedule, never the update's own
+  // valid and hit, so control holds when the arithmetic is cut for a proof.
+  assign upd_valid = ent_valid[KF_UPD_LAT];
+  assign upd_hit = ent_hit[KF_UPD_LAT];
 
   mtf_ram_1r1w #(
       .WIDTH(PRAM_W),
@@ -217,11 +228,13 @@ module mtf_kf_engine (
     end
   endgenerate
 
+  assign op_hit = op[KF_OP0_W-1];
+
   mtf_kf_update u_update (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (active),
-      .in_hit   (op[KF_OP0_W-1]),
+      .in_hit   (op_hit),
       .in_a     (op[KF_OP_W-1:KF_OP0_W]),
       .in_vr    (op[PHI_W+Z_W+:2*KF_VR_W]),
       .in_phi   (op[Z_W+:PHI_W]),
@@ -229,8 +242,8 @@ module mtf_kf_engine (
       .in_p     (start ? {P_SEED, P_SEED} : p_rdata),
       .in_x     (ent_first[KF_X_LATE] ? seed_x : x_rdata[2*KF_XS_W-1:0]),
       .in_sat   (!ent_first[KF_X_LATE] && x_rdata[2*KF_XS_W]),
-      .out_valid(upd_valid),
-      .out_hit  (upd_hit),
+      .out_valid(out_valid),
+      .out_hit  (out_hit),
       .out_p    (upd_p),
       .out_x    (upd_x),
       .out_sat  (upd_sat)
@@ -457,9 +470,10 @@ module mtf_kf_engine (
     beat[TRK_SAT_BIT] = f2_sat || field_sat;
   end
 
-  // r_ref is not needed past the first format stage
+  // r_ref ends at the first format stage, and the update's own valid and hit
+  // are only compared with the ring schedule by the engine checker
   wire unused_bits;
-  assign unused_bits = ^{phi_sum[FOLD-1:0], z_sum[FOLD-1:0], f2_meta[R_W-1:0],
+  assign unused_bits = ^{out_valid, out_hit, phi_sum[FOLD-1:0], z_sum[FOLD-1:0], f2_meta[R_W-1:0],
                          cot_round[KF_COT_FRAC-1:0], chi2_rphi_round[CHI2_ROUND-1:0],
                          chi2_rz_round[CHI2_ROUND-1:0]};
 

@@ -263,6 +263,10 @@ module mtf_kf_engine_chk (
     ring_slot,
     start,
     busy_reg,
+    upd_valid,
+    upd_hit,
+    out_valid,
+    out_hit,
     res_valid
 );
 
@@ -277,11 +281,20 @@ module mtf_kf_engine_chk (
   input logic [RING_W-1:0] ring_slot;
   input logic start;
   input logic [KF_RING-1:0] busy_reg;
+  input logic upd_valid;
+  input logic upd_hit;
+  input logic out_valid;
+  input logic out_hit;
   input logic res_valid;
 
   // CALENDAR SLOT FREE WHEN STARTED
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_reg[ring_slot]);
+
+  // UPDATE OUTPUT MATCHES THE RING SCHEDULE
+  a_update_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid == upd_valid) && (out_hit == upd_hit));
 
   // RESULT A FIXED TIME AFTER ITS START
   logic start_hist[RETIRE];
@@ -308,5 +321,9 @@ bind mtf_kf_engine mtf_kf_engine_chk u_mtf_kf_engine_chk (
     .ring_slot(ring_slot),
     .start    (start),
     .busy_reg (busy_reg),
+    .upd_valid(upd_valid),
+    .upd_hit  (upd_hit),
+    .out_valid(out_valid),
+    .out_hit  (out_hit),
     .res_valid(res_valid)
 );
