@@ -117,7 +117,7 @@ def exact_stub(cfg, beat, layer):
 
 def track_stubs(ev, track):
     """(layer, lane, slot) of every stub of a track."""
-    return [(layer, 2 * layer + ref[0], ref[1]) for layer, ref in enumerate(track["stub_ref"])
+    return [(layer, fmt.layer_lane(layer, ref[0]), ref[1]) for layer, ref in enumerate(track["stub_ref"])
             if ref is not None]
 
 

@@ -24,14 +24,15 @@ ADDR_INV_DR = 0x200
 ADDR_MS = 0x1000
 ADDR_GEO = 0x4000
 
-STATUS_MASK = 0x01FF0FFF
+STATUS_MASK = 0x01FF0000 | fmt.mask(fmt.N_LANE)
+MS_LAYER_COLS = 32          # MS address stride per layer, in columns, at every size
 LAYER_REGS = ["r_nom", "bend_win", "z_win", "var_phi", "var_z"]
 LAYER_WIDTHS = [16, 10, 16, 16, 16]
 
 # name: (address, width, reset, lowest legal, highest legal)
 SCALARS = {
-    "ht_thresh": (ADDR_HT_THRESH, 3, 5, 1, 6),
-    "min_layers": (ADDR_MIN_LAYERS, 3, 4, 2, 6),
+    "ht_thresh": (ADDR_HT_THRESH, 3, min(5, fmt.N_LAYER), 1, fmt.N_LAYER),
+    "min_layers": (ADDR_MIN_LAYERS, 3, min(4, fmt.N_LAYER), 2, fmt.N_LAYER),
     "chi2_cut": (ADDR_CHI2_CUT, 9, 511, 0, 511),
     "z0_win": (ADDR_Z0_WIN, 16, 4800, 0, 0xFFFF),
     "cot_win": (ADDR_COT_WIN, 16, 8192, 0, 0xFFFF),
@@ -48,7 +49,7 @@ def geo_addr(entry, word):
 
 
 def ms_addr(layer, column, view):
-    return ADDR_MS + 8 * (fmt.N_COL * layer + column) + 4 * view
+    return ADDR_MS + 8 * (MS_LAYER_COLS * layer + column) + 4 * view
 
 
 def layer_addr(layer, name):
@@ -124,8 +125,8 @@ class Config:
             return None
         if addr in (ADDR_BANK_OWNER, ADDR_BANK_OWNER + 4):
             first = 0 if addr == ADDR_BANK_OWNER else 8
-            for bank in range(8):
-                self.bank_owner[first + bank] = data >> 4 * bank & 15
+            for bank in range(first, min(first + 8, fmt.N_GEO_BANK)):
+                self.bank_owner[bank] = data >> 4 * (bank - first) & 15
             return None
         if ADDR_LAYER <= addr < ADDR_LAYER + LAYER_STRIDE * fmt.N_LAYER:
             layer, offset = divmod(addr - ADDR_LAYER, LAYER_STRIDE)
@@ -137,9 +138,11 @@ class Config:
         if ADDR_INV_DR <= addr < ADDR_INV_DR + 4 * fmt.N_PAIR:
             self.inv_dr[(addr - ADDR_INV_DR) // 4] = data & fmt.mask(18)
             return None
-        if ADDR_MS <= addr < ADDR_MS + 8 * fmt.N_COL * fmt.N_LAYER:
+        if ADDR_MS <= addr < ADDR_MS + 8 * MS_LAYER_COLS * fmt.N_LAYER:
             index, view = divmod((addr - ADDR_MS) // 4, 2)
-            layer, column = divmod(index, fmt.N_COL)
+            layer, column = divmod(index, MS_LAYER_COLS)
+            if column >= fmt.N_COL:
+                return "unmapped"
             self.ms[layer][column][view] = data & 0xFFFF
             self.ms_written[layer][column][view] = True
             return None
@@ -167,16 +170,19 @@ class Config:
             return getattr(self, SCALAR_AT[addr])
         if addr in (ADDR_BANK_OWNER, ADDR_BANK_OWNER + 4):
             first = 0 if addr == ADDR_BANK_OWNER else 8
-            return sum(self.bank_owner[first + bank] << 4 * bank for bank in range(8))
+            return sum(self.bank_owner[bank] << 4 * (bank - first)
+                       for bank in range(first, min(first + 8, fmt.N_GEO_BANK)))
         if ADDR_LAYER <= addr < ADDR_LAYER + LAYER_STRIDE * fmt.N_LAYER:
             layer, offset = divmod(addr - ADDR_LAYER, LAYER_STRIDE)
             if offset % 4 == 0 and offset // 4 < len(LAYER_REGS):
                 return getattr(self, LAYER_REGS[offset // 4])[layer]
         if ADDR_INV_DR <= addr < ADDR_INV_DR + 4 * fmt.N_PAIR and addr % 4 == 0:
             return self.inv_dr[(addr - ADDR_INV_DR) // 4]
-        if ADDR_MS <= addr < ADDR_MS + 8 * fmt.N_COL * fmt.N_LAYER and addr % 4 == 0:
+        if ADDR_MS <= addr < ADDR_MS + 8 * MS_LAYER_COLS * fmt.N_LAYER and addr % 4 == 0:
             index, view = divmod((addr - ADDR_MS) // 4, 2)
-            layer, column = divmod(index, fmt.N_COL)
+            layer, column = divmod(index, MS_LAYER_COLS)
+            if column >= fmt.N_COL:
+                return None
             return self.ms[layer][column][view] if self.ms_written[layer][column][view] else None
         if ADDR_GEO <= addr < ADDR_GEO + 16 * fmt.N_GEO and addr % 4 == 0:
             entry, word = divmod((addr - ADDR_GEO) // 4, 4)

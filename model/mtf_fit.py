@@ -27,11 +27,11 @@ N_COMB = 2
 
 # FIT JOB FIELDS
 COT_W = 16
-LREF_W = 6
+LREF_W = 1 + fmt.SLOT_W
 LSTUB_W = LREF_W + fmt.PHI_W + fmt.R_W + fmt.Z_W
 JB_COL_LSB = fmt.FIT_ID_W
-JB_BIN_LSB = JB_COL_LSB + 5
-JB_COT_LSB = JB_BIN_LSB + 6
+JB_BIN_LSB = JB_COL_LSB + fmt.COL_W
+JB_COT_LSB = JB_BIN_LSB + fmt.BIN_W
 JB_Z0_LSB = JB_COT_LSB + COT_W
 JB_MASK_LSB = JB_Z0_LSB + fmt.Z_W
 JB_STUB_LSB = JB_MASK_LSB + fmt.N_LAYER
@@ -189,7 +189,7 @@ def pack_job(job):
     for layer, stub in enumerate(job.stubs):
         if stub is None:
             continue
-        lstub = ((stub.lane_sel << 5 | stub.slot)
+        lstub = ((stub.lane_sel << fmt.SLOT_W | stub.slot)
                  | (stub.phi & fmt.mask(fmt.PHI_W)) << LREF_W
                  | stub.r << (LREF_W + fmt.PHI_W)
                  | (stub.z & fmt.mask(fmt.Z_W)) << (LREF_W + fmt.PHI_W + fmt.R_W))
@@ -199,8 +199,8 @@ def pack_job(job):
 
 def seed_states(cfg, job, r_ref):
     k = max(cfg.kf_kr, KR_MIN)
-    x1 = rnd((31 - 2 * job.col) * k, 1)
-    x2 = 65536 * (job.bin - 32) + 32768 + rnd(r_ref * x1, A_SHIFT)
+    x1 = rnd((fmt.N_COL - 1 - 2 * job.col) * k, 1)
+    x2 = 65536 * (job.bin - fmt.N_BIN // 2) + 32768 + rnd(r_ref * x1, A_SHIFT)
     rphi = ViewState(x1=x1, x2=x2)
     x1 = job.cot << COT_FRAC
     rz = ViewState(x1=x1, x2=(job.z0 << X_FRAC) + rnd(r_ref * x1, A_SHIFT))

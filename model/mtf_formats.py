@@ -1,17 +1,47 @@
+import os
+
 # SIZES
-N_LANE = 12
-N_LAYER = 6
-N_STUB = 32
-N_COL = 32
-N_BIN = 64
-N_CAND = 24
+# MTF_SMALL=1 in the environment selects the small configuration, as the
+# MTF_SMALL define does in rtl/mtf_defs.vh.
+SMALL = os.environ.get("MTF_SMALL", "0") not in ("", "0")
+if SMALL:
+    N_LANE = 2
+    LANES_PER_LAYER = 1
+    N_STUB = 4
+    N_COL = 4
+    N_BIN = 8
+    N_CAND = 4
+    N_GEO_BANK = 4
+else:
+    N_LANE = 12
+    LANES_PER_LAYER = 2
+    N_STUB = 32
+    N_COL = 32
+    N_BIN = 64
+    N_CAND = 24
+    N_GEO_BANK = 16
+N_LAYER = N_LANE // LANES_PER_LAYER
 N_LIST = 4
-N_TRACK = 24
-N_GEO = 1024
+N_TRACK = N_CAND
 GEO_BANK_DEPTH = 64
-N_GEO_BANK = 16
-N_PAIR = 15
+N_GEO = N_GEO_BANK * GEO_BANK_DEPTH
+N_PAIR = N_LAYER * (N_LAYER - 1) // 2
 LAYER_PAIRS = [(a, b) for a in range(N_LAYER) for b in range(a + 1, N_LAYER)]
+COL_W = (N_COL - 1).bit_length()
+BIN_W = (N_BIN - 1).bit_length()
+SLOT_W = (N_STUB - 1).bit_length()
+
+
+def lane_layer(lane):
+    return lane // LANES_PER_LAYER
+
+
+def lane_select(lane):
+    return lane % LANES_PER_LAYER
+
+
+def layer_lane(layer, select):
+    return LANES_PER_LAYER * layer + select
 
 # SLOT TIMER, PORT CYCLES
 EVENT_PERIOD = 36

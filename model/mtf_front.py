@@ -88,7 +88,7 @@ def format_stub(cfg, lane, raw_beat):
     strip = raw_beat >> fmt.STUB_STRIP_LSB & fmt.mask(fmt.STRIP_W)
     segment = raw_beat >> fmt.STUB_SEG_LSB & fmt.mask(fmt.SEG_W)
     bend = fmt.sfield(raw_beat, fmt.STUB_BEND_LSB, fmt.BEND_W)
-    layer = lane // 2
+    layer = fmt.lane_layer(lane)
     phi = fmt.to_signed(entry.phi_ref + rounded(strip * entry.dphi, fmt.GEO_DPHI_FRAC), fmt.PHI_W)
     z = fmt.to_signed(entry.z_ref + segment * entry.dz, fmt.Z_W)
     inc = rounded(entry.r * cfg.ht_kr, 16) & fmt.mask(fmt.INC_W)
@@ -145,7 +145,7 @@ def layer_counts(page, good_mask):
     masked = np.asarray(page, dtype=np.int64) & good_mask
     count = np.zeros(masked.shape, dtype=np.int64)
     for layer in range(fmt.N_LAYER):
-        count += ((masked >> (2 * layer)) & 3) != 0
+        count += ((masked >> (fmt.LANES_PER_LAYER * layer)) & fmt.mask(fmt.LANES_PER_LAYER)) != 0
     return count
 
 
@@ -189,7 +189,7 @@ def kept_cells(cfg, page, good_mask):
 
 
 def ht_readout(cfg, page, good_mask):
-    """Ranked candidates (at most 24), their number and the overflow flag."""
+    """Ranked candidates (at most N_CAND), their number and the overflow flag."""
     cells = kept_cells(cfg, page, good_mask)
     cands = []
     for rank, (count, col, bin_index) in enumerate(cells[:fmt.N_CAND]):
@@ -209,7 +209,7 @@ def collect(cfg, cands, stored_by_lane):
     if not replay:
         return cands, refused
     lane = np.array([item[1] for item in replay])
-    layer = lane // 2
+    layer = lane // fmt.LANES_PER_LAYER
     phi16 = np.array([16 * item[2].phi for item in replay], dtype=np.int64)
     col_lo = np.array([item[2].col_lo for item in replay])
     col_hi = np.array([item[2].col_hi for item in replay])
@@ -220,9 +220,9 @@ def collect(cfg, cands, stored_by_lane):
         match = (lo <= phi16) & (phi16 <= hi) & valid & (col_lo <= cand.col) & (cand.col <= col_hi)
         for index in np.nonzero(match)[0]:
             slot, stub_lane, stub = replay[index]
-            stub_list = cand.lists[stub_lane // 2]
+            stub_list = cand.lists[fmt.lane_layer(stub_lane)]
             if len(stub_list) < fmt.N_LIST:
-                stub_list.append(ListStub(lane_sel=stub_lane % 2, slot=slot, phi=stub.phi,
+                stub_list.append(ListStub(lane_sel=fmt.lane_select(stub_lane), slot=slot, phi=stub.phi,
                                           r=stub.r, z=stub.z))
             else:
                 refused += 1

@@ -26,7 +26,7 @@ def run(stim_path):
 
 
 # FRONT EFFICIENCY
-def front_efficiency(stim, events, min_layers=5):
+def front_efficiency(stim, events, min_layers=min(5, fmt.N_LAYER)):
     """Muons with a candidate that holds their own stubs on min_layers layers, and those
     with a candidate in the cell of their true q/pT and phi0."""
     import toysim
@@ -46,7 +46,7 @@ def front_efficiency(stim, events, min_layers=5):
                 layers = 0
                 for layer, stubs in enumerate(cand.lists):
                     for stub in stubs:
-                        lane = 2 * layer + stub.lane_sel
+                        lane = fmt.layer_lane(layer, stub.lane_sel)
                         source = ev.stub_src.get((lane, stub.slot))
                         if source and source[0] == index and (lane, source[1]) in own:
                             layers += 1
@@ -81,7 +81,7 @@ def main(argv=None):
         muons, found, in_cell = front_efficiency(stim, events)
         if muons:
             print(f"front efficiency: {found}/{muons} = {found / muons:.4f} muons with a candidate "
-                  f"holding their own stubs on 5 or more layers, {in_cell}/{muons} = "
+                  f"holding their own stubs on {min(5, fmt.N_LAYER)} or more layers, {in_cell}/{muons} = "
                   f"{in_cell / muons:.4f} with a candidate in their true cell")
         else:
             print("front efficiency: no truth lines in the stimulus")

@@ -21,7 +21,7 @@ N_SECTORS = 9
 SECTOR_WIDTH = 2 * math.pi / N_SECTORS
 B_TESLA = 2.0
 K_CURV = 0.3 * B_TESLA / 2 / 1000.0        # phi bend per mm of radius per c/GeV
-QPT_MAX = 1.0 / 3.0                        # c/GeV, edge of the Hough array
+QPT_RANGE = 1.0 / 3.0                      # c/GeV, edge of the full-size Hough array
 MUON_MASS = 0.10566                        # GeV
 
 # CHIP UNITS
@@ -29,9 +29,19 @@ BIN_WIDTH = SECTOR_WIDTH / fmt.SECTOR_BINS
 PHI_LSB = BIN_WIDTH / (1 << fmt.PHI_BIN_SHIFT)
 R_LSB = 1.0 / 32
 Z_LSB = 1.0 / 16
-COL_WIDTH = 2 * QPT_MAX / fmt.N_COL
 OWNED_HALF = fmt.SECTOR_BINS / 2 * BIN_WIDTH
 HOUGH_HALF = fmt.N_BIN / 2 * BIN_WIDTH
+
+# The small array keeps the full-size cell, so it covers the centre of the
+# full-size Hough range and its muons are drawn inside it.
+if fmt.SMALL:
+    COL_WIDTH = 2 * QPT_RANGE / 32
+    QPT_MAX = COL_WIDTH * fmt.N_COL / 2
+    DRAW_HALF = HOUGH_HALF - BIN_WIDTH
+else:
+    QPT_MAX = QPT_RANGE
+    COL_WIDTH = 2 * QPT_MAX / fmt.N_COL
+    DRAW_HALF = OWNED_HALF
 
 # LAYERS
 LAYER_RADIUS = [230.0, 350.0, 500.0, 680.0, 880.0, 1080.0]
@@ -43,9 +53,13 @@ MODULE_OFFSET = 2.0                        # even modules at R - 2 mm, odd at R 
 OVERLAP_HALF_STRIPS = 12                   # overlap of phi neighbours
 PHI_MARGIN = math.radians(0.5)
 Z_MARGIN = 10.0
-LANE_BASE = [64 * lane for lane in range(8)] + [512 + 128 * (lane - 8) for lane in range(8, 12)]
-LANE_BANKS = [[lane] for lane in range(8)] + [[8 + 2 * (lane - 8), 9 + 2 * (lane - 8)]
-                                               for lane in range(8, 12)]
+if fmt.SMALL:
+    LANE_BASE = [128 * lane for lane in range(fmt.N_LANE)]
+    LANE_BANKS = [[2 * lane, 2 * lane + 1] for lane in range(fmt.N_LANE)]
+else:
+    LANE_BASE = [64 * lane for lane in range(8)] + [512 + 128 * (lane - 8) for lane in range(8, 12)]
+    LANE_BANKS = [[lane] for lane in range(8)] + [[8 + 2 * (lane - 8), 9 + 2 * (lane - 8)]
+                                                   for lane in range(8, 12)]
 
 # RESOLUTION AND MATERIAL
 RES_STRIP = 0.2                            # Gaussian smearing, strips
@@ -57,7 +71,7 @@ X_X0 = 0.015                               # per layer
 SCATTER_OFFSET = 3.0                       # scatterer just outside both module radii
 
 # MUONS
-PT_MIN = 3.0
+PT_MIN = 30.0 if fmt.SMALL else 3.0
 PT_MAX = 100.0
 Z0_SIGMA = 50.0
 Z0_MAX = 200.0                             # z0 is cut at 4 sigma
@@ -66,8 +80,8 @@ CAP_MUONS = 40
 PAIR_MIN_PHI0 = 4 * BIN_WIDTH
 
 # CONFIGURATION
-HT_THRESH = 5
-MIN_LAYERS = 4
+HT_THRESH = min(5, fmt.N_LAYER)
+MIN_LAYERS = min(4, fmt.N_LAYER)
 CHI2_CUT = 320
 Z0_WIN = int(300 / Z_LSB)
 COT_WIN = 2 << 12
@@ -117,8 +131,8 @@ def build_geometry():
             for iphi in range(N_PHI[layer]):
                 module = Module()
                 module.layer = layer
-                module.lane = 2 * layer + iphi % 2
-                index = izrow * (N_PHI[layer] // 2) + iphi // 2
+                module.lane = fmt.layer_lane(layer, iphi % fmt.LANES_PER_LAYER)
+                index = izrow * (N_PHI[layer] // fmt.LANES_PER_LAYER) + iphi // fmt.LANES_PER_LAYER
                 module.entry = LANE_BASE[module.lane] + index
                 module.radius = LAYER_RADIUS[layer] + (MODULE_OFFSET if iphi % 2 else -MODULE_OFFSET)
                 centre = -half + (iphi + 0.5) * pitch
@@ -186,7 +200,7 @@ def detector_constants():
     return {
         "b_tesla": B_TESLA,
         "k_curv_per_mm": K_CURV,
-        "radii_mm": list(LAYER_RADIUS),
+        "radii_mm": LAYER_RADIUS[:fmt.N_LAYER],
         "module_offset_mm": MODULE_OFFSET,
         "scatter_offset_mm": SCATTER_OFFSET,
         "x_x0": [X_X0] * fmt.N_LAYER,
@@ -226,6 +240,7 @@ def config_writes():
     for lane, banks in enumerate(LANE_BANKS):
         for bank in banks:
             owner[bank] = lane
+    owner += [15] * (16 - fmt.N_GEO_BANK)
     writes.append((regs.ADDR_BANK_OWNER, sum(owner[bank] << 4 * bank for bank in range(8))))
     writes.append((regs.ADDR_BANK_OWNER + 4, sum(owner[8 + bank] << 4 * bank for bank in range(8))))
     for layer in range(fmt.N_LAYER):
@@ -404,7 +419,7 @@ def draw_phi0(args, rng):
         return args.phi0
     if args.phi_edge:
         return (1 if rng.random() < 0.5 else -1) * (OWNED_HALF + rng.uniform(-BIN_WIDTH, BIN_WIDTH))
-    return rng.uniform(-OWNED_HALF, OWNED_HALF)
+    return rng.uniform(-DRAW_HALF, DRAW_HALF)
 
 
 def draw_muon(args, rng):
@@ -602,7 +617,7 @@ def parse_args(argv=None):
                         help="steer every muon through a phi overlap of one layer")
     parser.add_argument("--cap", action="store_true",
                         help=f"at least {CAP_MUONS} muons spread over phi0")
-    parser.add_argument("--full", action="store_true", help="fill every lane to 32 stubs")
+    parser.add_argument("--full", action="store_true", help=f"fill every lane to {fmt.N_STUB} stubs")
     parser.add_argument("--pair", action="store_true",
                         help="a +q/-q pair with equal |q/pT| and mirrored phi0")
     parser.add_argument("--foreign", action="store_true",
@@ -636,7 +651,7 @@ def main(argv=None):
         print(f"toysim: {stats['overlap_hit']} muons through an overlap, "
               f"{stats['overlap_missed']} missed after 50 tries", file=sys.stderr)
     if stats["muon_stubs_cut"]:
-        print(f"toysim: {stats['muon_stubs_cut']} muon stubs cut by the 32-stub lane limit",
+        print(f"toysim: {stats['muon_stubs_cut']} muon stubs cut by the {fmt.N_STUB}-stub lane limit",
               file=sys.stderr)
 
 

@@ -18,8 +18,8 @@ def crc_reference(beats):
     return binascii.crc_hqx(data, 0xFFFF) ^ 0xFFFF
 
 
-def read_defs():
-    """Numeric localparams of rtl/mtf_defs.vh in the full-size configuration."""
+def read_defs(small=False):
+    """Numeric localparams of rtl/mtf_defs.vh, full size or with MTF_SMALL defined."""
     values = {}
     skipping = False
     namespace = {"clog2": lambda value: (value - 1).bit_length()}
@@ -27,9 +27,9 @@ def read_defs():
         for line in handle:
             line = line.split("//")[0].strip()
             if line.startswith("`ifdef MTF_SMALL"):
-                skipping = True
+                skipping = not small
             elif line.startswith("`else"):
-                skipping = False
+                skipping = small
             elif line.startswith("`endif"):
                 skipping = False
             elif line.startswith("localparam") and not skipping:
