@@ -6,6 +6,7 @@
 // SIZES
 `ifdef MTF_SMALL
 localparam integer N_LANE = 2;
+localparam integer LANES_PER_LAYER = 1;    // lane l is layer l
 localparam integer N_STUB = 4;             // stubs per lane per event
 localparam integer N_COL = 4;              // q/pT columns
 localparam integer N_BIN = 8;              // phi0 bins
@@ -14,6 +15,7 @@ localparam integer N_ENGINE = 2;
 localparam integer N_GEO_BANK = 4;
 `else
 localparam integer N_LANE = 12;
+localparam integer LANES_PER_LAYER = 2;    // lanes 2 l and 2 l + 1 are layer l
 localparam integer N_STUB = 32;
 localparam integer N_COL = 32;
 localparam integer N_BIN = 64;
@@ -21,7 +23,7 @@ localparam integer N_CAND = 24;
 localparam integer N_ENGINE = 8;
 localparam integer N_GEO_BANK = 16;
 `endif
-localparam integer N_LAYER = N_LANE / 2;
+localparam integer N_LAYER = N_LANE / LANES_PER_LAYER;
 localparam integer N_LIST = 4;             // stubs per layer per candidate
 localparam integer N_COMB = 2;             // fit jobs per candidate
 localparam integer N_FIT = N_CAND * N_COMB;

@@ -84,7 +84,8 @@ module mtf_ht_readout (
     begin
       layer_count = {CELL_COUNT_W{1'b0}};
       for (layer = 0; layer < N_LAYER; layer = layer + 1) begin
-        layer_count = layer_count + {{(CELL_COUNT_W - 1) {1'b0}}, |lanes[2*layer+:2]};
+        layer_count = layer_count +
+            {{(CELL_COUNT_W - 1) {1'b0}}, |lanes[LANES_PER_LAYER*layer+:LANES_PER_LAYER]};
       end
     end
   endfunction

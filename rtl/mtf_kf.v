@@ -101,9 +101,50 @@ module mtf_kf (
       cal_phase_reg + 1'b1;
   assign cal_slot_next = cal_slot_reg + 1'b1;
   assign cal_usable = (cal_phase_reg < CAL_OPEN[CAL_PHASE_W-1:0]);
-  assign next_pair = cal_pair_reg[cal_slot_next];
-  assign next_open = (cal_phase_next < CAL_OPEN[CAL_PHASE_W-1:0]) &&
-      ({1'b0, next_pair} < N_ENGINE_PAIR[PAIR_W:0]);
+
+  generate
+    if (N_ENGINE_PAIR > 1) begin : g_pairs
+      assign next_pair = cal_pair_reg[cal_slot_next];
+      assign next_open = (cal_phase_next < CAL_OPEN[CAL_PHASE_W-1:0]) &&
+          ({1'b0, next_pair} < N_ENGINE_PAIR[PAIR_W:0]);
+    end else begin : g_one_pair
+      // SPREAD CALENDAR
+      // A single pair takes the open cycles of one pair only, which would
+      // leave most of the period without a start. It opens instead every
+      // N_ROUND cycles, one cycle later in the second half of the period.
+      // With N_ROUND = 6 and KF_RING = 16 the first half visits the even
+      // slots and the second half the odd ones, each once per period.
+      localparam integer SPREAD_W = 3;
+      localparam integer INDEX_W = RING_W;
+      localparam integer SPREAD_LAST_INT = N_ROUND - 1;
+      localparam [SPREAD_W-1:0] SPREAD_LAST = SPREAD_LAST_INT[SPREAD_W-1:0];
+      reg [SPREAD_W-1:0] spread_phase_reg;
+      reg [INDEX_W-1:0] spread_index_reg;
+      wire [SPREAD_W-1:0] spread_phase_next;
+      wire [INDEX_W-1:0] spread_index_next;
+      wire spread_wrap;
+      wire unused_pair;
+
+      assign spread_wrap = (spread_phase_reg == SPREAD_LAST);
+      assign spread_phase_next = spread_wrap ? {SPREAD_W{1'b0}} : spread_phase_reg + 1'b1;
+      assign spread_index_next = spread_index_reg + spread_wrap;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          spread_phase_reg <= {SPREAD_W{1'b0}};
+          spread_index_reg <= {INDEX_W{1'b0}};
+        end else begin
+          spread_phase_reg <= spread_phase_next;
+          spread_index_reg <= spread_index_next;
+        end
+      end
+
+      assign next_pair = {PAIR_W{1'b0}};
+      assign next_open = (spread_phase_next == {{(SPREAD_W - 1) {1'b0}},
+          spread_index_next[INDEX_W-1]});
+      assign unused_pair = ^cal_pair_reg[cal_slot_next];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin

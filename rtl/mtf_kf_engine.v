@@ -205,6 +205,8 @@ module mtf_kf_engine (
   );
 
   // UPDATE INPUT
+  // Rounds past the last layer, which only the small configuration has, get
+  // an operand without a hit, so the state passes through unchanged.
   reg [KF_OP_W-1:0] op;
 
   generate
@@ -216,6 +218,9 @@ module mtf_kf_engine (
           if (!start && (read_round_reg == r[ROUND_W-1:0])) begin
             op = row_rdata[(r-1)*KF_OP_W+:KF_OP_W];
           end
+        end
+        if (!start && (read_round_reg >= N_LAYER[ROUND_W-1:0])) begin
+          op = {KF_OP_W{1'b0}};
         end
       end
     end else begin : g_op_first

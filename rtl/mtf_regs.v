@@ -64,7 +64,7 @@ module mtf_regs (
   localparam integer N_CNT = N_EVENT_CNT + N_LANE;
   localparam integer OWNER_W = N_GEO_BANK * 4;
   localparam integer MS_INDEX_W = $clog2(N_MS);
-  localparam integer PAIR_W = $clog2(N_PAIR);
+  localparam integer PAIR_W = (N_PAIR > 1) ? $clog2(N_PAIR) : 1;
   localparam integer CNT_INDEX_W = $clog2(N_CNT);
   localparam [2:0] LAYER_LIMIT = N_LAYER[2:0];
   localparam [5:0] PAIR_LIMIT = N_PAIR[5:0];
@@ -106,17 +106,19 @@ module mtf_regs (
 
   // Reset values and legal ranges
   localparam [31:0] ID_VALUE = 32'h4D54_4631;
-  localparam [2:0] HT_THRESH_RESET = 3'd5;
-  localparam [2:0] MIN_LAYERS_RESET = 3'd4;
+  localparam integer HT_THRESH_DEFAULT = (N_LAYER < 5) ? N_LAYER : 5;
+  localparam integer MIN_LAYERS_DEFAULT = (N_LAYER < 4) ? N_LAYER : 4;
+  localparam [2:0] HT_THRESH_RESET = HT_THRESH_DEFAULT[2:0];
+  localparam [2:0] MIN_LAYERS_RESET = MIN_LAYERS_DEFAULT[2:0];
   localparam [CHI2_CUT_W-1:0] CHI2_CUT_RESET = 9'd511;
   localparam [WIN16_W-1:0] Z0_WIN_RESET = 16'd4800;
   localparam [WIN16_W-1:0] COT_WIN_RESET = 16'd8192;
   localparam [BEND_WIN_W-1:0] BEND_WIN_RESET = 10'd64;
   localparam [WIN16_W-1:0] Z_WIN_RESET = 16'd160;
   localparam [2:0] HT_THRESH_MIN = 3'd1;
-  localparam [2:0] HT_THRESH_MAX = 3'd6;
+  localparam [2:0] HT_THRESH_MAX = N_LAYER[2:0];
   localparam [2:0] MIN_LAYERS_MIN = 3'd2;
-  localparam [2:0] MIN_LAYERS_MAX = 3'd6;
+  localparam [2:0] MIN_LAYERS_MAX = N_LAYER[2:0];
 
   // STATUS and IRQ_EN bits in use
   localparam [31:0] STATUS_MASK = {7'd0, 9'h1FF, {(16 - N_LANE) {1'b0}}, {N_LANE{1'b1}}};
@@ -204,6 +206,13 @@ module mtf_regs (
   wire [4:0] ms_col = paddr[7:3];
   wire [COL_W+3:0] ms_flat = {ms_layer, ms_col[COL_W-1:0], paddr[2]};
   wire [MS_INDEX_W-1:0] ms_index = ms_flat[MS_INDEX_W-1:0];
+
+  // With fewer than four layers the top layer bits stay outside the index
+  generate
+    if (MS_INDEX_W < COL_W + 4) begin : g_ms_high
+      wire unused_ms_high = ^ms_flat[COL_W+3:MS_INDEX_W];
+    end
+  endgenerate
   wire [GEO_ADDR_W-1:0] geo_entry = paddr[GEO_ADDR_W+3:4];
   wire [1:0] geo_word = paddr[3:2];
 

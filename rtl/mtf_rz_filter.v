@@ -32,14 +32,15 @@ module mtf_rz_filter (
 
   // seed s pairs inner stub s / N_LIST with second stub s % N_LIST
   localparam integer N_SEED = N_LIST * N_LIST;
-  localparam integer N_OUTER = N_LAYER - 2;
+  // With two layers one outer slot is kept, and it never holds a stub.
+  localparam integer N_OUTER = (N_LAYER > 2) ? N_LAYER - 2 : 1;
   localparam integer OUTER_BASE = 2;  // lowest layer that can join a seed pair
   localparam integer LAYER_COUNT_W = CR_WIN_LSB - CR_COUNT_LSB;
   localparam integer LIST_COUNT_W = NLIST_W / N_LAYER;
   localparam integer DZ_W = Z_W + 1;
   localparam integer DELTA_W = Z_W + 1;
   localparam integer PICK_W = $clog2(N_LIST);
-  localparam integer LAYERS_W = $clog2(N_LAYER + 1);
+  localparam integer LAYERS_W = (N_LAYER < 4) ? 3 : $clog2(N_LAYER + 1);  // MIN_LAYERS width
   localparam integer RESIDUAL_W = 16;
   localparam integer KEY_W = LAYERS_W + RESIDUAL_W;
   localparam integer RANK_COUNT_W = $clog2(N_SEED);
@@ -121,6 +122,12 @@ module mtf_rz_filter (
   assign second_sel = rest_sel & (~rest_sel + 1'b1);
   assign outer_sel  = rest_sel & ~second_sel;
 
+  generate
+    if (N_LAYER <= OUTER_BASE) begin : g_no_outer
+      wire unused_outer_sel = ^outer_sel;
+    end
+  endgenerate
+
   reg [LIST_COUNT_W-1:0] inner_count;
   reg [LIST_COUNT_W-1:0] second_count;
   integer count_layer;
@@ -152,8 +159,12 @@ module mtf_rz_filter (
 
     for (layer = 0; layer < N_OUTER; layer = layer + 1) begin : g_outer_valid
       for (entry = 0; entry < N_LIST; entry = entry + 1) begin : g_entry
-        assign outer_valid_next[layer*N_LIST+entry] = outer_sel[OUTER_BASE+layer] &&
-            (layer_count[(OUTER_BASE+layer)*LIST_COUNT_W+:LIST_COUNT_W] > entry);
+        if (OUTER_BASE + layer < N_LAYER) begin : g_present
+          assign outer_valid_next[layer*N_LIST+entry] = outer_sel[OUTER_BASE+layer] &&
+              (layer_count[(OUTER_BASE+layer)*LIST_COUNT_W+:LIST_COUNT_W] > entry);
+        end else begin : g_none
+          assign outer_valid_next[layer*N_LIST+entry] = 1'b0;
+        end
       end
     end
   endgenerate
@@ -343,7 +354,11 @@ module mtf_rz_filter (
       for (term = 0; term < N_OUTER * N_LIST; term = term + 1) begin : g_term
         wire [Z_W-1:0] z_term;
 
-        assign z_term = list_5[(OUTER_BASE*N_LIST+term)*LSTUB_W+LS_Z_LSB+:Z_W];
+        if (OUTER_BASE * N_LIST + term < N_LAYER * N_LIST) begin : g_stub
+          assign z_term = list_5[(OUTER_BASE*N_LIST+term)*LSTUB_W+LS_Z_LSB+:Z_W];
+        end else begin : g_none
+          assign z_term = {Z_W{1'b0}};
+        end
         assign delta_next[first*TERM_W+term*DELTA_W+:DELTA_W] =
             {z_term[Z_W-1], z_term} - {z_first[Z_W-1], z_first};
         assign delta_neg_next[first*TERM_W+term*DELTA_W+:DELTA_W] =
@@ -356,6 +371,22 @@ module mtf_rz_filter (
     delta_reg <= delta_next;
     delta_neg_reg <= delta_neg_next;
   end
+
+  // OUTER LAYER CONSTANTS
+  wire [N_OUTER*R_W-1:0] r_nom_outer;
+  wire [N_OUTER*WIN16_W-1:0] z_win_outer;
+
+  generate
+    for (layer = 0; layer < N_OUTER; layer = layer + 1) begin : g_outer_cfg
+      if (OUTER_BASE + layer < N_LAYER) begin : g_present
+        assign r_nom_outer[layer*R_W+:R_W] = cfg_r_nom[(OUTER_BASE+layer)*R_W+:R_W];
+        assign z_win_outer[layer*WIN16_W+:WIN16_W] = cfg_z_win[(OUTER_BASE+layer)*WIN16_W+:WIN16_W];
+      end else begin : g_none
+        assign r_nom_outer[layer*R_W+:R_W] = {R_W{1'b0}};
+        assign z_win_outer[layer*WIN16_W+:WIN16_W] = {WIN16_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // SEEDS
   wire [N_SEED-1:0] seed_eligible;
@@ -380,8 +411,8 @@ module mtf_rz_filter (
           .delta         (delta_reg[(seed/N_LIST)*TERM_W+:TERM_W]),
           .delta_neg     (delta_neg_reg[(seed/N_LIST)*TERM_W+:TERM_W]),
           .outer_valid   (outer_valid_pipe_reg[(OUTER_STAGE-1)*OUTER_VALID_W+:OUTER_VALID_W]),
-          .r_nom_outer   (cfg_r_nom[OUTER_BASE*R_W+:N_OUTER*R_W]),
-          .z_win_outer   (cfg_z_win[OUTER_BASE*WIN16_W+:N_OUTER*WIN16_W]),
+          .r_nom_outer   (r_nom_outer),
+          .z_win_outer   (z_win_outer),
           .cfg_z0_win    (cfg_z0_win),
           .cfg_cot_win   (cfg_cot_win),
           .cfg_min_layers(cfg_min_layers),

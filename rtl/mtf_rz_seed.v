@@ -26,7 +26,7 @@ module mtf_rz_seed (
 
   `include "mtf_defs.vh"
 
-  localparam integer N_OUTER = N_LAYER - 2;  // layers that can join a seed pair
+  localparam integer N_OUTER = (N_LAYER > 2) ? N_LAYER - 2 : 1;  // slots for joining layers
   localparam integer DZ_W = Z_W + 1;
   localparam integer COT_SHIFT = 16;
   localparam integer COT_PRODUCT_W = DZ_W + INV_DR_W + 1;
@@ -40,9 +40,9 @@ module mtf_rz_seed (
   localparam integer DIFF_W = E_W + 1;
   localparam integer DISTANCE_W = WIN16_W + 1;  // saturated |z_t - zp_l|
   localparam integer RESIDUAL_W = 16;  // residual sum, saturated
-  localparam integer RESIDUAL_SUM_W = RESIDUAL_W + $clog2(N_OUTER);
+  localparam integer RESIDUAL_SUM_W = RESIDUAL_W + ((N_OUTER > 1) ? $clog2(N_OUTER) : 1);
   localparam integer PICK_W = $clog2(N_LIST);
-  localparam integer LAYERS_W = $clog2(N_LAYER + 1);
+  localparam integer LAYERS_W = (N_LAYER < 4) ? 3 : $clog2(N_LAYER + 1);  // MIN_LAYERS width
 
   localparam [COT_PRODUCT_W-1:0] COT_ROUND = 1 << (COT_SHIFT - 1);
   localparam [DISTANCE_W-1:0] DISTANCE_MAX = {DISTANCE_W{1'b1}};

@@ -360,7 +360,7 @@ module mtf_stub_buf (
   end
 
   // RECORD
-  // Stage 1 adds the committed counts of each layer's two lanes, stage 2 adds
+  // Stage 1 adds the committed counts of each layer's lanes, stage 2 adds
   // the layers. The counts are final one cycle after the last stub.
   reg [N_BANK-1:0] sum_pick;
   reg [COUNT_W-1:0] sum_count[0:N_LANE-1];
@@ -406,8 +406,15 @@ module mtf_stub_buf (
       sum_stage_reg <= |sum_pick;
     end
     for (layer = 0; layer < N_LAYER; layer = layer + 1) begin
-      pair_count_reg[layer] <= {1'b0, sum_count[2*layer]} + {1'b0, sum_count[2*layer+1]};
-      pair_ovl_reg[layer]   <= {1'b0, sum_ovl[2*layer]} + {1'b0, sum_ovl[2*layer+1]};
+      if (LANES_PER_LAYER > 1) begin
+        pair_count_reg[layer] <= {1'b0, sum_count[LANES_PER_LAYER*layer]} +
+            {1'b0, sum_count[LANES_PER_LAYER*layer+LANES_PER_LAYER-1]};
+        pair_ovl_reg[layer] <= {1'b0, sum_ovl[LANES_PER_LAYER*layer]} +
+            {1'b0, sum_ovl[LANES_PER_LAYER*layer+LANES_PER_LAYER-1]};
+      end else begin
+        pair_count_reg[layer] <= {1'b0, sum_count[layer]};
+        pair_ovl_reg[layer]   <= {1'b0, sum_ovl[layer]};
+      end
     end
   end
 

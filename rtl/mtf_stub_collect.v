@@ -115,7 +115,7 @@ module mtf_stub_collect (
       wire [ LREF_W-1:0] stub_ref;
 
       assign stub = s_rp_stub[lane*FSTUB_W+:FSTUB_W];
-      assign stub_ref = {lane % 2 == 1, s_rp_slot};
+      assign stub_ref = {lane % LANES_PER_LAYER != 0, s_rp_slot};
 
       assign rp_phi[lane*PHI_W+:PHI_W] = stub[FS_PHI_LSB+:PHI_W];
       assign rp_col_lo[lane*COL_W+:COL_W] = stub[FS_COL_LO_LSB+:COL_W];

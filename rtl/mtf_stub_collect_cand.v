@@ -94,8 +94,8 @@ module mtf_stub_collect_cand (
       wire phi_in;
       wire col_in;
 
-      assign window_lo = record_reg[CR_WIN_LSB+(2*(lane/2))*WIN_W+:WIN_W];
-      assign window_hi = record_reg[CR_WIN_LSB+(2*(lane/2)+1)*WIN_W+:WIN_W];
+      assign window_lo = record_reg[CR_WIN_LSB+(2*(lane/LANES_PER_LAYER))*WIN_W+:WIN_W];
+      assign window_hi = record_reg[CR_WIN_LSB+(2*(lane/LANES_PER_LAYER)+1)*WIN_W+:WIN_W];
       assign phi = rp_phi[lane*PHI_W+:PHI_W];
       assign phi_fine = {{(WIN_W - PHI_W - FINE_SHIFT) {phi[PHI_W-1]}}, phi, {FINE_SHIFT{1'b0}}};
       assign col_lo = rp_col_lo[lane*COL_W+:COL_W];
@@ -117,7 +117,8 @@ module mtf_stub_collect_cand (
 
   // LIST APPEND
   // Each layer takes its even lane first, then its odd lane, so at most two
-  // stubs enter a list per slot.
+  // stubs enter a list per slot. With one lane per layer the odd lane is
+  // never matched.
   wire [N_LAYER*REFUSED_W-1:0] layer_refused;
   wire [N_LAYER-1:0] layer_full;
 
@@ -135,10 +136,13 @@ module mtf_stub_collect_cand (
       wire [LSTUB_W-1:0] even_stub;
       wire [LSTUB_W-1:0] odd_stub;
 
-      assign even_match = match_reg[2*layer];
-      assign odd_match = match_reg[2*layer+1];
-      assign even_stub = append_stub[(2*layer)*LSTUB_W+:LSTUB_W];
-      assign odd_stub = append_stub[(2*layer+1)*LSTUB_W+:LSTUB_W];
+      localparam integer EVEN_LANE = LANES_PER_LAYER * layer;
+      localparam integer ODD_LANE = EVEN_LANE + LANES_PER_LAYER - 1;
+
+      assign even_match = match_reg[EVEN_LANE];
+      assign odd_match = (LANES_PER_LAYER > 1) && match_reg[ODD_LANE];
+      assign even_stub = append_stub[EVEN_LANE*LSTUB_W+:LSTUB_W];
+      assign odd_stub = append_stub[ODD_LANE*LSTUB_W+:LSTUB_W];
       assign base = append_start ? {LIST_COUNT_W{1'b0}} : count_reg;
       assign total = base + even_match + odd_match;
 

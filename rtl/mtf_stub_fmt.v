@@ -298,9 +298,9 @@ module mtf_stub_fmt (
       unused_product_bits = unused_product_bits ^ (^{d_phi_prod_reg[lane][GEO_DPHI_FRAC-2:0],
           d_inc_prod_reg[lane][INC_PROD_W-1:INC_FRAC+INC_W], d_inc_prod_reg[lane][INC_FRAC-2:0]});
       lo_sum = {{2{d_bend_prod_reg[lane][BEND_PROD_W-1]}}, d_bend_prod_reg[lane]} +
-          $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_lo_reg[lane/2]});
+          $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_lo_reg[lane/LANES_PER_LAYER]});
       hi_sum = {{2{d_bend_prod_reg[lane][BEND_PROD_W-1]}}, d_bend_prod_reg[lane]} +
-          $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_hi_reg[lane/2]});
+          $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_hi_reg[lane/LANES_PER_LAYER]});
 
       lo_neg = lo_sum[BEND_SUM_W-1];
       lo_over = ~lo_neg & (|lo_sum[BEND_SUM_W-2:COL_FRAC+COL_W]);

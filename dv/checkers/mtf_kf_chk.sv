@@ -131,12 +131,24 @@ module mtf_kf_chk (
       (n_start != 0) |-> (seq_known0 && ((n_start == 1) || seq_known1)));
 
   // CALENDAR
+  // A single pair opens every N_ROUND cycles, one cycle later in the second
+  // half of the period.
+  int unsigned position;
+  always_ff @(posedge clk) begin
+    if (!rst_n) position <= 0;
+    else position <= (position + 1) % RETIRE;
+  end
+
+  logic spread_open;
+  assign spread_open = (position % N_ROUND) == ((position / N_ROUND >= KF_RING / 2) ? 1 : 0);
+
   a_start_pair :
   assert property (@(posedge clk) disable iff (!rst_n) st_valid_reg[1] |-> st_valid_reg[0]);
   a_start_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (st_valid_reg != 0) |-> (int'(cal_phase_reg) < CAL_OPEN) && (cal_pair_now == st_pair_reg) &&
-      (int'(st_pair_reg) < N_ENGINE_PAIR));
+      (st_valid_reg != 0) |-> ((N_ENGINE_PAIR == 1) ? spread_open && (st_pair_reg == 0) :
+      (int'(cal_phase_reg) < CAL_OPEN) && (cal_pair_now == st_pair_reg) &&
+      (int'(st_pair_reg) < N_ENGINE_PAIR)));
 
   // RETIRE EXACTLY ONCE, IN START ORDER
   // Every start retires RETIRE cycles later on the same result lane with
