@@ -13,7 +13,7 @@ RUN_TIMEOUT ?= 300
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab clean top-build model-none top-none lint-none
+.PHONY: all lint test elab clean top-build top_small-build model-none top-none lint-none
 all: lint test elab
 
 # Known issues: failing checks listed in README.md. They still run and print
@@ -75,21 +75,28 @@ lint-none:
 # from the repository root (model/ and model/tests/ are packages).
 # Unit benches: add "UNIT_TESTS += <name>" below. The bench lives in
 # dv/unit/<name>/, its file list is dv/unit/<name>/<name>.f (paths relative to
-# the repository root) and its top module is tb_<name>. It builds into
-# build/unit/<name>/.
+# the repository root) and its top module is tb_<name>, or UNIT_TOP.<name>
+# when set. It builds into build/unit/<name>/.
 # Top-level cases: add "TOP_CASES += <case>" below. The bench file list is
 # dv/tb/tb_top.f with top module tb_top. It builds once into build/top/ and
 # runs once per case with +case=<case>, plus +stim=<file> when
 # "STIM.<case> := <file>" is set. A generated stimulus file is built first when
 # its rule exists and the case names it ("top/<case>: <file>").
 # "make test CASE=<case> [STIM=<file>]" runs that one case alone.
+# Small-size cases: add "SMALL_CASES += <case>" below. The same bench is
+# built with -DMTF_SMALL once into build/top_small/ and runs each case as
+# "top_small/<case>" on the stimulus that dv/tests/cases/<case>.sh writes,
+# which runs the model with MTF_SMALL=1.
 # Benches run from the repository root, start with random flop values and end
 # by printing a line that starts with PASS or FAIL.
 UNIT_TESTS :=
 UNIT_TESTS += kf
 UNIT_TESTS += ht
+UNIT_TESTS += kf_small
+UNIT_TOP.kf_small := tb_kf
 
 TOP_CASES :=
+SMALL_CASES :=
 include dv/cases.mk
 
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -99,12 +106,13 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 MODEL_TESTS := $(sort $(basename $(notdir $(wildcard model/tests/test_*.py))))
 MODEL_CHECKS := $(or $(addprefix model/,$(MODEL_TESTS)),model-none)
 TOP_CHECKS := $(or $(addprefix top/,$(TOP_CASES)),top-none)
+SMALL_CHECKS := $(addprefix top_small/,$(SMALL_CASES))
 case_stim = $(if $(and $(STIM),$(filter $(1),$(CASE))),$(STIM),$(STIM.$(1)))
 
 ifdef CASE
 test: top/$(CASE)
 else
-test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS)) $(TOP_CHECKS)
+test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS)) $(TOP_CHECKS) $(SMALL_CHECKS)
 endif
 
 model/%:
@@ -124,7 +132,7 @@ model-none:
 unit/%:
 	@dir=build/unit/$*; mkdir -p $$dir; \
 	if [ ! -f dv/unit/$*/$*.f ]; then echo "FAIL unit/$* (dv/unit/$*/$*.f missing)"; exit 1; fi; \
-	if ! $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module tb_$* -o Vtb_$* \
+	if ! $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module $(or $(UNIT_TOP.$*),tb_$*) -o Vtb_$* \
 	  -f dv/unit/$*/$*.f > $$dir/build.log 2>&1; then \
 	  echo "FAIL unit/$* (build, see $$dir/build.log)"; grep -m 5 -E '^%' $$dir/build.log | sed 's/^/  /'; exit 1; fi; \
 	$(call run_bench,unit/$*,$$dir/run.log,$$dir/obj/Vtb_$* $(SIM_ARGS))
@@ -144,24 +152,47 @@ top/%: top-build
 	if [ -n "$$stim" ] && [ ! -f "$$stim" ]; then echo "FAIL top/$* (stimulus $$stim missing)"; exit 1; fi; \
 	$(call run_bench,top/$*,build/top/$*.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=$* $${stim:++stim=$$stim})
 
+top_small-build:
+	@mkdir -p build/top_small; rm -f build/top_small/build.ok; \
+	if [ -f dv/tb/tb_top.f ]; then \
+	  if $(VERILATOR) $(SIM_FLAGS) -DMTF_SMALL -Idv/tb -Mdir build/top_small/obj --top-module tb_top \
+	    -o Vtb_top -f dv/tb/tb_top.f > build/top_small/build.log 2>&1; then touch build/top_small/build.ok; \
+	  else echo "tb_top small build failed (see build/top_small/build.log)"; \
+	    grep -m 5 -E '^%' build/top_small/build.log | sed 's/^/  /'; fi; fi
+
+top_small/%: top_small-build
+	@if [ ! -f build/top_small/build.ok ]; then echo "FAIL top_small/$* (tb_top small build failed)"; exit 1; fi; \
+	$(call run_bench,top_small/$*,build/top_small/$*.log,build/top_small/obj/Vtb_top $(SIM_ARGS) +case=$* +stim=$(CASE_DIR)/$*/stim.hex)
+
 top-none:
 	@if [ -f dv/tb/tb_top.f ]; then echo "FAIL top (TOP_CASES is empty)"; \
 	else echo "FAIL top (dv/tb/tb_top.f missing)"; fi; exit 1
 
 # ELAB
 # Yosys reads the whole design through read_slang and syn/elab.ys rejects
-# latches, combinational loops and undriven or multiply driven nets.
+# latches, combinational loops and undriven or multiply driven nets. The
+# small configuration (rtl/mtf_top_small.f) is elaborated as well.
 ELAB_LIST ?= rtl/mtf_top.f
 ELAB_TOP ?= mtf_top
-ELAB_READ = read_slang -Irtl -f $(ELAB_LIST) --top $(ELAB_TOP); hierarchy -check -top $(ELAB_TOP)
+ELAB_SMALL_LIST := rtl/mtf_top_small.f
+elab_read = read_slang -Irtl -f $(1) --top $(ELAB_TOP); hierarchy -check -top $(ELAB_TOP)
 
-elab:
-	@mkdir -p build/elab; log=build/elab/$(ELAB_TOP).log; \
-	if [ ! -f $(ELAB_LIST) ]; then echo "FAIL elab $(ELAB_TOP) ($(ELAB_LIST) missing)"; exit 1; fi; \
-	if $(YOSYS) -q -l $$log -p '$(ELAB_READ); script syn/elab.ys' > /dev/null 2>&1; then \
-	  echo "PASS elab $(ELAB_TOP)"; \
-	else echo "FAIL elab $(ELAB_TOP) (see $$log)"; \
-	  grep -E '^(ERROR|Warning)|(^|: )error:' $$log | awk '!seen[$$0]++' | head -n 8 | sed 's/^/  /'; exit 1; fi
+# $(call run_elab,name,file list)
+define run_elab
+mkdir -p build/elab; log=build/elab/$(1).log; \
+if [ ! -f $(2) ]; then echo "FAIL elab $(1) ($(2) missing)"; exit 1; fi; \
+if $(YOSYS) -q -l $$log -p '$(call elab_read,$(2)); script syn/elab.ys' > /dev/null 2>&1; then \
+  echo "PASS elab $(1)"; \
+else echo "FAIL elab $(1) (see $$log)"; \
+  grep -E '^(ERROR|Warning)|(^|: )error:' $$log | awk '!seen[$$0]++' | head -n 8 | sed 's/^/  /'; exit 1; fi
+endef
+
+.PHONY: elab-small
+elab: elab-small
+	@$(call run_elab,$(ELAB_TOP),$(ELAB_LIST))
+
+elab-small:
+	@$(call run_elab,$(ELAB_TOP)_small,$(ELAB_SMALL_LIST))
 
 # SYNTH
 # The OpenROAD flow in $(FLOW_HOME) synthesizes SYNTH_TOP from the Verilog

@@ -30,6 +30,9 @@ TOP_CASES += apb_regs
 TOP_CASES += apb_back_to_back
 TOP_CASES += long_stall
 
+# SMALL CONFIGURATION
+SMALL_CASES += small_full_load
+
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
 
@@ -41,6 +44,7 @@ STIM.$(1) := $(CASE_DIR)/$(1)/stim.hex
 top/$(1): $(CASE_DIR)/$(1)/gen.ok
 endef
 $(foreach case,$(filter-out fit_accuracy,$(TOP_CASES)),$(eval $(call generated_case,$(case))))
+$(foreach case,$(SMALL_CASES),$(eval top_small/$(case): $(CASE_DIR)/$(case)/gen.ok))
 
 $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 	@mkdir -p $(@D); rm -f $@; \

@@ -71,7 +71,8 @@ package tb_pkg;
   localparam integer LAYER_VAR_PHI = 'h0C;
   localparam integer LAYER_VAR_Z = 'h10;
   localparam integer REG_INV_DR = 'h200;  // + 4 p
-  localparam integer REG_MS = 'h1000;  // + 4 (2 (N_COL l + c) + v)
+  localparam integer REG_MS = 'h1000;  // + 4 (2 (32 l + c) + v)
+  localparam integer MS_LAYER_BYTES = 'h100;
   localparam integer REG_GEO = 'h4000;  // + 16 e + 4 w
   localparam integer GEO_WORDS = 3;
 
@@ -155,7 +156,7 @@ package tb_pkg;
       REG_HT_THRESH: begin
         info.access = ACCESS_RW;
         info.name = "HT_THRESH";
-        info.reset_value = 5;
+        info.reset_value = (N_LAYER < 5) ? N_LAYER : 5;
         info.read_mask = 32'h7;
         info.field_mask = 32'h7;
         info.legal_low = 1;
@@ -164,7 +165,7 @@ package tb_pkg;
       REG_MIN_LAYERS: begin
         info.access = ACCESS_RW;
         info.name = "MIN_LAYERS";
-        info.reset_value = 4;
+        info.reset_value = (N_LAYER < 4) ? N_LAYER : 4;
         info.read_mask = 32'h7;
         info.field_mask = 32'h7;
         info.legal_low = 2;
@@ -206,8 +207,8 @@ package tb_pkg;
       REG_BANK_OWNER0, REG_BANK_OWNER1: begin
         info.access = ACCESS_RW;
         info.name = choose(addr == REG_BANK_OWNER0, "BANK_OWNER0", "BANK_OWNER1");
-        info.reset_value = '1;
-        info.read_mask = '1;
+        info.read_mask = owner_mask(addr == REG_BANK_OWNER1);
+        info.reset_value = info.read_mask;
       end
       REG_SLOT_STATUS: begin
         info.access = ACCESS_RO;
@@ -276,7 +277,9 @@ package tb_pkg;
     end
 
     // SCATTERING TABLE
-    if (addr >= REG_MS && addr < REG_MS + 4 * N_MS) begin
+    // The layer stride is 32 columns at every size.
+    if (addr >= REG_MS && addr < REG_MS + MS_LAYER_BYTES * N_LAYER &&
+        (addr - REG_MS) % MS_LAYER_BYTES < 8 * N_COL) begin
       info.access = ACCESS_TABLE;
       info.name = $sformatf("MS[0x%0h]", addr);
       info.has_reset = 1'b0;
@@ -295,6 +298,15 @@ package tb_pkg;
       return info;
     end
     return info;
+  endfunction
+
+  // bank owner bits in BANK_OWNER0 (word 0) or BANK_OWNER1 (word 1)
+  function automatic logic [31:0] owner_mask(bit word);
+    int bits;
+    bits = 4 * N_GEO_BANK - 32 * word;
+    if (bits >= 32) return '1;
+    if (bits <= 0) return '0;
+    return (32'd1 << bits) - 1;
   endfunction
 
   function automatic string counter_name(int unsigned addr);

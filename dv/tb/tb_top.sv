@@ -508,6 +508,17 @@ module tb_top;
           if (frames[i].header[HEAD_N_STUBS_LSB+:NSTUBS_W] != N_LANE * N_STUB) count++;
         require(count == 0, "store 384 stubs in every event");
       end
+      "small_full_load": begin
+        require(stim.slot.size() >= 200, "hold 200 events");
+        for (int i = 1; i < stim.slot.size(); i++)
+          if (stim.slot[i] != stim.slot[i-1] + 1) count++;
+        require(count == 0, "fill consecutive slots");
+        count = 0;
+        foreach (frames[i])
+          if (frames[i].header[HEAD_N_STUBS_LSB+:NSTUBS_W] != N_LANE * N_STUB) count++;
+        require(count == 0, "fill every lane in every event");
+        require(count_tracks(frames) != 0, "give any track");
+      end
       "mixed_layers_stall": begin
         masks = '{default: 0};
         foreach (frames[i])
@@ -584,8 +595,8 @@ module tb_top;
       if (timer.late[lane] != 0) lanes_late++;
       late_total += timer.late[lane];
     end
-    if ((case_name == "record_fifo_stall" || case_name == "full_rate" || case_name == "cand_cap")
-        && sb.frames_dropped != 0)
+    if ((case_name == "record_fifo_stall" || case_name == "full_rate" || case_name == "cand_cap" ||
+         case_name == "small_full_load") && sb.frames_dropped != 0)
       error($sformatf("%0d events dropped", sb.frames_dropped));
     if (case_name == "long_stall" && sb.frames_dropped == 0)
       error("long stall dropped no event");
@@ -930,7 +941,8 @@ module tb_top;
         "qpt_edges",
         "missing_lane_phase",
         "late_lane_50",
-        "long_stall"
+        "long_stall",
+        "small_full_load"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;

@@ -21,12 +21,18 @@ CAL_PERIOD = 12
 CAL_OPEN = 8
 RETIRE = N_ROUND * KF_RING
 PENDING_DEPTH = 16
-N_ENGINE = 8
+N_ENGINE = 2 if fmt.SMALL else 8
 EVF_FIT_DROP_BIT = 7
+ALL_LAYERS = (1 << fmt.N_LAYER) - 1
 
 
 def calendar_pair(t):
     """Engine pair offered a start in cycle t, or None."""
+    if N_ENGINE == 2:
+        # one pair: every N_ROUND cycles, one cycle later in the second half
+        position = t % RETIRE
+        late = position // N_ROUND >= KF_RING // 2
+        return 0 if position % N_ROUND == late else None
     if t % CAL_PERIOD >= CAL_OPEN:
         return None
     first = t - t % RETIRE
@@ -135,8 +141,8 @@ def make_job(rng, cfg, mask, rank=0, comb=0, qpt=None, phi0=None, cot=None, z0=N
     from mtf_front import ListStub
 
     k = max(cfg.kf_kr, mtf_fit.KR_MIN)
-    qpt = rng.uniform(-16, 16) if qpt is None else qpt
-    phi0 = rng.uniform(-30, 30) if phi0 is None else phi0
+    qpt = rng.uniform(-fmt.N_COL // 2, fmt.N_COL // 2) if qpt is None else qpt
+    phi0 = rng.uniform(2 - fmt.N_BIN // 2, fmt.N_BIN // 2 - 2) if phi0 is None else phi0
     cot = rng.uniform(-1.2, 1.2) if cot is None else cot
     z0 = rng.gauss(0, 800) if z0 is None else z0
     col = min(max(int(qpt // 1) + fmt.N_COL // 2, 0), fmt.N_COL - 1)
@@ -150,7 +156,7 @@ def make_job(rng, cfg, mask, rank=0, comb=0, qpt=None, phi0=None, cot=None, z0=N
         var_z = cfg.var_z[layer] + cfg.ms[layer][col][1]
         phi = phi0 * 4096 - k * qpt * 4096 * r / 2.0 ** 32 + rng.gauss(0, min(var_phi, 4000) ** 0.5)
         z = z0 + r * cot / 2 + rng.gauss(0, min(8 * var_z, 4000) ** 0.5)
-        stubs[layer] = ListStub(lane_sel=rng.randrange(2), slot=rng.randrange(fmt.N_STUB),
+        stubs[layer] = ListStub(lane_sel=rng.randrange(fmt.LANES_PER_LAYER), slot=rng.randrange(fmt.N_STUB),
                                 phi=clip(phi, fmt.PHI_W), r=r, z=clip(z, fmt.Z_W))
     job_cot = clip(cot * 4096 + rng.gauss(0, 40 * seed_error), 16)
     job_z0 = clip(z0 + rng.gauss(0, 40 * seed_error), 16)
@@ -189,13 +195,19 @@ def single_segment(rng):
              dict(qpt=15.99, phi0=31.9), dict(qpt=-15.99, phi0=-31.9), dict(phi0=-31.99),
              dict(phi0=31.99), dict(cot=1.9, z0=4000), dict(cot=-1.9, z0=-4000), dict(cot=0.0),
              dict(z0=0.0), {}]
+    if fmt.SMALL:
+        masks = [ALL_LAYERS] * 4
+        cases = [dict(qpt=0.0004), dict(qpt=-0.0004), dict(qpt=1.99), dict(qpt=-1.99),
+                 dict(qpt=1.99, phi0=3.9), dict(qpt=-1.99, phi0=-3.9), dict(phi0=-3.99),
+                 dict(phi0=3.99), dict(cot=1.9, z0=4000), dict(cot=-1.9, z0=-4000), dict(cot=0.0),
+                 dict(z0=0.0), {}]
     for mask in masks:
         for case in cases:
             job = make_job(rng, seg.cfg, mask, **case)
             seg.add_event(rng, [[job]])
     # far-off seeds drive the state into saturation
     for index in range(12):
-        job = make_job(rng, seg.cfg, 0x3F, seed_error=400.0)
+        job = make_job(rng, seg.cfg, ALL_LAYERS, seed_error=400.0)
         job.col = rng.randrange(fmt.N_COL)
         job.bin = rng.choice((0, fmt.N_BIN - 1))
         seg.add_event(rng, [[job]])
@@ -206,8 +218,10 @@ def variance_segment(rng, variant, events=24):
     seg = Segment("registers_" + variant, variant)
     for _ in range(events):
         cands = []
-        for rank in range(rng.randrange(1, 9)):
+        for rank in range(rng.randrange(1, min(9, fmt.N_CAND + 1))):
             masks = rng.sample([0x3F, 0x1F, 0x3E, 0x3D, 0x2F, 0x0F, 0x3C, 0x33], 2)
+            if fmt.SMALL:
+                masks = [ALL_LAYERS] * 2
             cands.append([make_job(rng, seg.cfg, mask, rank=rank, comb=comb)
                           for comb, mask in enumerate(masks[:rng.randrange(1, 3)])])
         seg.add_event(rng, cands)
@@ -215,12 +229,13 @@ def variance_segment(rng, variant, events=24):
 
 
 def full_load_segment(rng, events):
-    """48 six-layer fits every 36 cycles, stepping the phase to the calendar."""
+    """N_FIT fits on every layer every 36 cycles, stepping the phase to the calendar."""
     seg = Segment("full_load", "toy")
-    per_phase = -(-events // CAL_PERIOD)
+    phases = RETIRE if fmt.SMALL else CAL_PERIOD
+    per_phase = -(-events // phases)
     for index in range(events):
-        cands = [[make_job(rng, seg.cfg, 0x3F, rank=rank, comb=comb) for comb in range(2)]
-                 for rank in range(N_ENGINE * 3)]
+        cands = [[make_job(rng, seg.cfg, ALL_LAYERS, rank=rank, comb=comb) for comb in range(2)]
+                 for rank in range(fmt.N_CAND)]
         gap = EVENT_PERIOD + (1 if index % per_phase == per_phase - 1 else 0)
         seg.add_event(rng, cands, gap)
     return seg
@@ -230,8 +245,8 @@ def overload_segment(rng):
     """Events closer than the slot period, so jobs overflow and miss their deadline."""
     seg = Segment("overload", "toy")
     for index in range(20):
-        count = rng.choice((24, 24, 20, 0, 12))
-        cands = [[make_job(rng, seg.cfg, 0x3F, rank=rank, comb=comb) for comb in range(2)]
+        count = rng.choice((24, 24, 20, 0, 12)) * fmt.N_CAND // 24
+        cands = [[make_job(rng, seg.cfg, ALL_LAYERS, rank=rank, comb=comb) for comb in range(2)]
                  for rank in range(count)]
         # at most four events are open at once
         seg.add_event(rng, cands, max(count, 10) + rng.randrange(1, 8))
@@ -242,10 +257,11 @@ def mixed_segment(rng, events):
     seg = Segment("mixed_gaps", "toy")
     for _ in range(events):
         cands = []
-        for rank in range(rng.randrange(0, 25)):
+        for rank in range(rng.randrange(0, fmt.N_CAND + 1)):
             n_comb = rng.randrange(1, 3)
-            cands.append([make_job(rng, seg.cfg, rng.choice((0x3F, 0x1F, 0x3E, 0x0F, 0x3C, 0x2D)),
-                                   rank=rank, comb=comb) for comb in range(n_comb)])
+            masks = (ALL_LAYERS,) if fmt.SMALL else (0x3F, 0x1F, 0x3E, 0x0F, 0x3C, 0x2D)
+            cands.append([make_job(rng, seg.cfg, rng.choice(masks), rank=rank, comb=comb)
+                          for comb in range(n_comb)])
         seg.add_event(rng, cands, EVENT_PERIOD + rng.choice((0, 0, 0, 1, 5, 40)))
     return seg
 
@@ -300,7 +316,7 @@ def write_segment(out, seg):
         p_state = pack_p(rphi) | pack_p(rz) << KF_PS_W
         x_state = pack_x(rphi) | pack_x(rz) << KF_XS_W
         out.write(f"RES {cycle} {index} {tag} {beat:x} fit{job.fit_id}/tag{tag} "
-                  f"{job.mask >> (fmt.N_LAYER - 1)} {p_state:x} {x_state:x} {int(rphi.sat or rz.sat)}\n")
+                  f"{job.mask >> (N_ROUND - 1)} {p_state:x} {x_state:x} {int(rphi.sat or rz.sat)}\n")
     for cycle, tag, flags, nfit in kevs:
         out.write(f"KEV {cycle} {tag} {flags:x} {nfit}\n")
     out.write(f"DROPS {drops}\n")

@@ -73,7 +73,7 @@ module tb_kf;
     logic [TAG_W-1:0] tag;
     logic [RES_W-1:0] beat;
     string name;
-    logic last_hit;  // the fit has a stub on the last layer
+    logic last_hit;  // the fit has a stub in its last round
     logic [2*KF_PS_W-1:0] p_state;
     logic [2*KF_XS_W-1:0] x_state;
     logic sat;
@@ -379,8 +379,13 @@ module tb_kf;
     int seg_errors;
 
     if (!$value$plusargs("vectors=%s", path)) begin
+`ifdef MTF_SMALL
+      path = "build/unit/kf_small/vectors.txt";
+      command = {"MTF_SMALL=1 python3 dv/unit/kf/gen_vectors.py --out ", path};
+`else
       path = "build/unit/kf/vectors.txt";
       command = {"python3 dv/unit/kf/gen_vectors.py --out ", path};
+`endif
       $display("running %s", command);
       status = $system(command);
       if (status != 0) begin
