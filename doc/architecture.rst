@@ -22,7 +22,19 @@ There is one clock at 80 MHz. The datapath reset is ``rst_n AND presetn``
 after the synchronizers, and the register file uses ``presetn`` alone. All
 sizes come from ``rtl/mtf_defs.vh``. Defining ``MTF_SMALL`` selects the
 formal configuration of 2 lanes, a 4 x 8 array, 4 stubs per lane, 4
-candidates and 2 engines.
+candidates and 2 engines. The model selects it with ``MTF_SMALL=1`` in the
+environment.
+
+The small configuration runs the whole chain, so it needs two layers, the
+least that seeds an r-z line. Each of its lanes is one layer
+(``LANES_PER_LAYER`` is 1 instead of 2), which leaves every per-layer
+structure as it is and only drops the second lane of each layer. The two
+layers are the seed pair, and the r-z filter keeps one outer-layer slot that
+never holds a stub, so that no vector has zero width. A fit still takes
+``N_ROUND = 6`` rounds. Rounds 2 to 5 have no stub and leave the state
+unchanged, as a missing layer does at full size, so the schedule and the
+latency of every unit are those of the full size. The register and field
+differences are listed in the interface specification.
 
 Every unit passes a 4-bit event tag (the release count modulo 16) along with
 its event, and bound checkers assert that tags leave each unit in order.
@@ -305,8 +317,17 @@ flagged in the same way. The event marker to track_sel leaves at
 ``S_F + T_FIT_DEADLINE`` with the number of fits started for the event, and
 with ``FIT_DROP`` set when any of its jobs was dropped. The drops are
 counted after the marker, two per cycle. Up to four events can wait for
-their deadline at once. With fewer engines (``MTF_SMALL``) only the pairs
-that exist take starts.
+their deadline at once.
+
+With a single engine pair (``MTF_SMALL``) the rule above would give that
+pair only the first of the four open cycles of each slot, all within the
+first 28 cycles of the period, and a full event arriving in the rest of the
+period would lose most of its fits. The pair opens instead when
+``p mod 6 = 0`` for ``p < 48`` and ``p mod 6 = 1`` for ``p >= 48``, with
+``p = t mod 96``. These 16 cycles visit the even slots in the first half and
+the odd slots in the second, each slot once per period, and are at most 7
+cycles apart, so a full small event of 8 fits in every slot starts all its
+fits before its deadline at every phase of the period.
 
 Track selection
 ~~~~~~~~~~~~~~~

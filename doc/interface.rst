@@ -800,3 +800,72 @@ is an abort trailer (``ABORT`` and ``tlast`` set, and the counts, ``EVENT_ID``
 and ``TAG`` zero), so that the receiver's packet is closed before the next header.
 This open-frame state is cleared only by a trailer transfer or by both resets
 being low in the same cycle, so power-up never sends an abort trailer.
+
+Small configuration
+-------------------
+
+Defining ``MTF_SMALL`` builds the block at the size of the formal proofs.
+The lane ports are two lanes wide. Every other port, every format and every
+register keeps its position and width, and the slot schedule and the output
+latency are those of the full size. What changes is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Quantity
+     - Full size
+     - ``MTF_SMALL``
+   * - Lanes
+     - 12
+     - 2
+   * - Layers
+     - 6
+     - 2
+   * - Lanes per layer
+     - 2 (lanes ``2l`` and ``2l + 1``)
+     - 1 (lane ``l``)
+   * - Stubs per lane per event
+     - 32
+     - 4
+   * - Hough array, columns x bins
+     - 32 x 64
+     - 4 x 8
+   * - Candidates and tracks per event
+     - 24
+     - 4
+   * - Fits per event (two per candidate)
+     - 48
+     - 8
+   * - Kalman engines
+     - 8
+     - 2
+   * - Geometry banks (entries)
+     - 16 (1,024)
+     - 4 (256)
+   * - ``HT_THRESH`` reset and legal range
+     - 5, 1 to 6
+     - 2, 1 to 2
+   * - ``MIN_LAYERS`` reset and legal range
+     - 4, 2 to 6
+     - 2, 2 to 2
+
+Each lane is one layer, so the lane select bit of ``STUB_REF`` is always 0
+and a fit always uses both layers, which are also the seed pair. Only lane
+fields, layer fields and pair entries that exist are mapped (``LANE_ERR_CNT``
+0 and 1, layer registers 0 and 1, ``INV_DR`` 0). The scattering table keeps
+its address layout, a stride of 32 columns per layer, of which columns 0 to 3
+are mapped. ``BANK_OWNER0`` holds the owners of banks 0 to 3 in bits
+``[15:0]``. The other nibbles and ``BANK_OWNER1`` accept writes and read as
+zero. Header lane status fields and the lane bits of ``STATUS`` exist for
+lanes 0 and 1, and the ``LAYER_MASK`` and ``STUB_REF`` fields for layers 0
+and 1. The higher bits of these fields are zero.
+
+The toy detector keeps the full-size Hough cell at this size (the same
+``HT_KR`` and ``KF_KR``), so the small array covers the centre of the
+full-size array, 4 bins in phi0 and 2 columns in q/pT on each side of zero.
+
+The block sustains a full event in every slot at this size: four candidates
+with two combinations each, that is 8 fits, in consecutive slots, are all
+started before ``S_F + T_FIT_DEADLINE`` at every phase of the start calendar
+(``make unit/kf_small``, 1,000 such events and no drop).

@@ -218,6 +218,25 @@ This runs the model on ``build/mu.hex``, the bench writes
 ``build/mu_tracks.out``, and ``model/compare.py build/mu.hex
 build/mu_tracks.out --double --print-misses`` scores the received tracks.
 
+Small configuration
+~~~~~~~~~~~~~~~~~~~
+
+The same bench is also built with ``MTF_SMALL`` into ``build/top_small/``.
+Its cases are listed in ``SMALL_CASES`` (``dv/cases.mk``) and run as
+``make top_small/<case>``, part of ``make test``. The case script exports
+``MTF_SMALL=1``, so ``model/toysim.py`` writes a stimulus for 2 lanes and
+``model/mtf_model.py`` the expected beats at that size. The toy detector then
+keeps its two inner layers, one lane each, and draws muons of pT above 30
+GeV/c within 3 bins of the sector centre, inside the small Hough array. Every
+check of the full-size bench applies unchanged.
+
+The Kalman unit bench also runs at this size as ``unit/kf_small``, with
+vectors written by ``dv/unit/kf/gen_vectors.py`` under ``MTF_SMALL=1``. Its
+``full_load`` segment sends 1,000 events of 8 fits, one every 36 cycles and
+one cycle later every 11 events, so that the events meet every phase of the
+96-cycle start calendar, and checks that no fit is dropped and that every
+result comes at its calendar cycle.
+
 Test plan
 ---------
 
@@ -332,6 +351,12 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
      - Passes
+   * - ``small_full_load``
+     - Small configuration (``make top_small/small_full_load``): 200 events
+       of 3 muons with every lane filled to 4 stubs, in consecutive slots, no
+       event dropped, beats and latency against the model at the small size
+     - Passes in ``make top_small/small_full_load``, not yet run by
+       ``.ci/run``
 
 Formal
 ------
