@@ -247,4 +247,4 @@ accuracy:
 	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
 clean:
-	rm -rf build/lint build/model build/unit build/top build/elab build/ci
+	rm -rf build/lint build/model build/unit build/top build/top_small build/elab build/ci
