@@ -1,21 +1,30 @@
+[tasks]
+schedule
+jobs
+
 [options]
 mode bmc
-depth 160
+depth 175
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+schedule: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G JOB_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+jobs: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G SCHEDULE_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
 hierarchy -top kf_retire_prop
 cutpoint -blackbox
 prep -top kf_retire_prop
 flatten
 opt -full
+peepopt
+wreduce
+opt -full
 techmap
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
+splitnets -driver
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean

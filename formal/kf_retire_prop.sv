@@ -1,8 +1,10 @@
 // Formal wrapper for mtf_kf with the update cut: every fit retires once, in order, or is dropped at its deadline.
 
-module kf_retire_prop (
+module kf_retire_prop #(
+    parameter bit SCHEDULE_CHECKS = 1'b1,  // markers, retire latency, slot reuse
+    parameter bit JOB_CHECKS = 1'b1  // tracked jobs
+) (
     clk,
-    rst_n,
     s_job_valid,
     s_job_data,
     s_job_tag,
@@ -28,7 +30,6 @@ module kf_retire_prop (
   localparam integer RANK_BITS = FIT_ID_W - 1;
 
   input logic clk;
-  input logic rst_n;
   input logic [N_COMB-1:0] s_job_valid;
   input logic [N_COMB*JOB_W-1:0] s_job_data;
   input logic [TAG_W-1:0] s_job_tag;
@@ -43,6 +44,17 @@ module kf_retire_prop (
   input logic pick_second;
   input logic pick_comb;
   input logic pick_second_comb;
+
+  // RESET
+  // One reset at power-up. A reset in later cycles would leave the calendar
+  // state free in every frame, which the solver cannot carry to the depth
+  // needed, so resets in traffic are left to the simulation twins.
+  logic init_reg = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) init_reg <= 1'b0;
+
+  assign rst_n = !init_reg;
 
   logic [N_COMB-1:0] m_res_valid;
   logic [N_COMB*RES_W-1:0] m_res_data;
@@ -77,15 +89,6 @@ module kf_retire_prop (
       .stat_fit_drop(stat_fit_drop),
       .stat_sat     (stat_sat)
   );
-
-  // RESET
-  logic init_reg = 1'b1;
-
-  always_ff @(posedge clk) init_reg <= 1'b0;
-
-  always_comb begin
-    if (init_reg) assume (!rst_n);
-  end
 
   // INPUT SCHEDULE
   // Markers are at least a slot apart and carry consecutive tags. The jobs of
@@ -145,11 +148,13 @@ module kf_retire_prop (
     for (int age = 2; age <= KEV_DELAY; age++) jev_tag_hist_reg[age] <= jev_tag_hist_reg[age-1];
   end
 
-  marker_once :
-  assert property (@(posedge clk) disable iff (!rst_n) m_kev_valid == jev_hist_reg[KEV_DELAY]);
-  marker_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !m_kev_valid || m_kev_tag == jev_tag_hist_reg[KEV_DELAY]);
+  if (SCHEDULE_CHECKS) begin : g_marker
+    marker_once :
+    assert property (@(posedge clk) disable iff (!rst_n) m_kev_valid == jev_hist_reg[KEV_DELAY]);
+    marker_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !m_kev_valid || m_kev_tag == jev_tag_hist_reg[KEV_DELAY]);
+  end
 
   // RETIRE 96 CYCLES AFTER THE START
   // Internal state: st_valid_reg of mtf_kf is the start register of the two engines of a pair.
@@ -167,8 +172,10 @@ module kf_retire_prop (
     end
   end
 
-  retire_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) m_res_valid == start_hist_reg[RETIRE]);
+  if (SCHEDULE_CHECKS) begin : g_latency
+    retire_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) m_res_valid == start_hist_reg[RETIRE]);
+  end
 
   // TRACKED JOBS
   // first_* is a job chosen by the solver, second_* a job that arrives after it.
@@ -257,42 +264,60 @@ module kf_retire_prop (
     end
   end
 
-  // RETIRE ONCE
-  retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(first_done_reg && first_hit != '0));
-  retire_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) first_hit != '1);
+  // SLOT REUSE
+  // Internal state: a start into a busy ring slot would overwrite a fit in
+  // flight, which the retire checks see only 96 cycles later.
+  for (genvar engine = 0; engine < N_ENGINE; engine++) begin : g_engine
+    logic start;
+    logic busy;
 
-  // RETIRE WINDOW
-  // A fit starts at the earliest in the cycle after its arrival and at the
-  // latest at the deadline, so it retires between these two bounds.
-  retire_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_hit == '0 || first_age_reg > AGE_W'(RETIRE));
-  retire_by_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_hit == '0 || first_marker_age_reg <= AGE_W'(LAST_RETIRE));
+    assign start = u_dut.g_engine[engine].u_engine.start;
+    assign busy  = u_dut.g_engine[engine].u_engine.busy_reg[u_dut.g_engine[engine].u_engine.ring_slot];
 
-  // DROP ONLY AT THE DEADLINE, AND FLAGGED
-  marker_seen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(first_reg && first_marker_age_reg == AGE_W'(KEV_DELAY + 1)) || first_kev_seen_reg);
-  drop_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(first_reg && first_marker_age_reg == AGE_W'(LAST_RETIRE + 1)) || first_done_reg ||
-      first_kev_drop_reg);
+    if (SCHEDULE_CHECKS) begin : g_check
+      start_slot_free :
+      assert property (@(posedge clk) disable iff (!rst_n) !(start && busy));
+    end
+  end
 
-  // START ORDER
-  // The second job arrived after the first, so it retires later, or in the
-  // same cycle on the higher result, or the first was dropped at an earlier
-  // deadline.
-  logic first_lost;
+  if (JOB_CHECKS) begin : g_job
+    // RETIRE ONCE
+    retire_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(first_done_reg && first_hit != '0));
+    retire_one_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) first_hit != '1);
 
-  assign first_lost = !first_done_reg && first_marker_age_reg > AGE_W'(LAST_RETIRE);
+    // RETIRE WINDOW
+    // A fit starts at the earliest in the cycle after its arrival and at the
+    // latest at the deadline, so it retires between these two bounds.
+    retire_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_hit == '0 || first_age_reg > AGE_W'(RETIRE));
+    retire_by_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_hit == '0 || first_marker_age_reg <= AGE_W'(LAST_RETIRE));
 
-  retire_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      second_hit == '0 || first_done_reg || (first_hit[0] && second_hit[1]) ||
-      (first_lost && second_tag_reg != first_tag_reg));
+    // DROP ONLY AT THE DEADLINE, AND FLAGGED
+    marker_seen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(first_reg && first_marker_age_reg == AGE_W'(KEV_DELAY + 1)) || first_kev_seen_reg);
+    drop_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(first_reg && first_marker_age_reg == AGE_W'(LAST_RETIRE + 1)) || first_done_reg ||
+        first_kev_drop_reg);
+
+    // START ORDER
+    // The second job arrived after the first, so it retires later, or in the
+    // same cycle on the higher result, or the first was dropped at an earlier
+    // deadline.
+    logic first_lost;
+
+    assign first_lost = !first_done_reg && first_marker_age_reg > AGE_W'(LAST_RETIRE);
+
+    retire_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_hit == '0 || first_done_reg || (first_hit[0] && second_hit[1]) ||
+        (first_lost && second_tag_reg != first_tag_reg));
+  end
 
 endmodule
