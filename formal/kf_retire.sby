@@ -1,17 +1,21 @@
 [tasks]
 schedule
-jobs
+starts
+retire
 
 [options]
 mode bmc
-depth 175
+schedule: depth 136
+starts: depth 80
+retire: depth 136
 
 [engines]
 abc bmc3
 
 [script]
-schedule: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G JOB_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
-jobs: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G SCHEDULE_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+schedule: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G START_CHECKS=0 -G RETIRE_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+starts: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G SCHEDULE_CHECKS=0 -G RETIRE_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
+retire: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G SCHEDULE_CHECKS=0 -G START_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
 hierarchy -top kf_retire_prop
 cutpoint -blackbox
 prep -top kf_retire_prop

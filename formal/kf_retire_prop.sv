@@ -2,7 +2,8 @@
 
 module kf_retire_prop #(
     parameter bit SCHEDULE_CHECKS = 1'b1,  // markers, retire latency, slot reuse
-    parameter bit JOB_CHECKS = 1'b1  // tracked jobs
+    parameter bit START_CHECKS = 1'b1,  // tracked jobs to their start
+    parameter bit RETIRE_CHECKS = 1'b1  // tracked start to its result
 ) (
     clk,
     s_job_valid,
@@ -18,7 +19,9 @@ module kf_retire_prop #(
     pick_first,
     pick_second,
     pick_comb,
-    pick_second_comb
+    pick_second_comb,
+    pick_start,
+    pick_start_lane
 );
 
   `include "mtf_defs.vh"
@@ -44,6 +47,8 @@ module kf_retire_prop #(
   input logic pick_second;
   input logic pick_comb;
   input logic pick_second_comb;
+  input logic pick_start;  // tracks the start on pick_start_lane
+  input logic pick_start_lane;
 
   // RESET
   // One reset at power-up. A reset in later cycles would leave the calendar
@@ -178,11 +183,17 @@ module kf_retire_prop #(
   end
 
   // TRACKED JOBS
-  // first_* is a job chosen by the solver, second_* a job that arrives after it.
+  // first_* is a job chosen by the solver, second_* a job that arrives after
+  // it. A job is issued when the start register of mtf_kf holds its tag and
+  // fit ID, which is the cycle its engine starts it.
+  logic [TAG_W-1:0] start_tag[N_COMB];
+  logic [FIT_ID_W-1:0] start_fit_id[N_COMB];
   logic [FIT_ID_W-1:0] res_fit_id[N_COMB];
 
   always_comb begin
     for (int comb = 0; comb < N_COMB; comb++) begin
+      start_tag[comb] = u_dut.st_meta[comb*KF_META_W+KF_META_W-1-:TAG_W];
+      start_fit_id[comb] = u_dut.st_meta[comb*KF_META_W+KF_META_W-TAG_W-1-:FIT_ID_W];
       res_fit_id[comb] = m_res_data[comb*RES_W+TRK_FIT_ID_LSB+:FIT_ID_W];
     end
   end
@@ -195,9 +206,7 @@ module kf_retire_prop #(
   logic [TAG_W-1:0] second_tag_reg;
   logic [FIT_ID_W-1:0] first_id_reg;
   logic [FIT_ID_W-1:0] second_id_reg;
-  logic [AGE_W-1:0] first_age_reg;  // cycles since the first job arrived
   logic [AGE_W-1:0] first_marker_age_reg;  // cycles since its event's marker
-  logic [AGE_W-1:0] second_age_reg;
   logic first_done_reg;
   logic second_done_reg;
   logic [N_COMB-1:0] first_hit;
@@ -209,10 +218,10 @@ module kf_retire_prop #(
 
   always_comb begin
     for (int comb = 0; comb < N_COMB; comb++) begin
-      first_hit[comb] = first_reg && m_res_valid[comb] && m_res_tag[comb*TAG_W+:TAG_W] ==
-          first_tag_reg && res_fit_id[comb] == first_id_reg;
-      second_hit[comb] = second_reg && m_res_valid[comb] && m_res_tag[comb*TAG_W+:TAG_W] ==
-          second_tag_reg && res_fit_id[comb] == second_id_reg;
+      first_hit[comb] = first_reg && start_now[comb] && start_tag[comb] == first_tag_reg &&
+          start_fit_id[comb] == first_id_reg;
+      second_hit[comb] = second_reg && start_now[comb] && start_tag[comb] == second_tag_reg &&
+          start_fit_id[comb] == second_id_reg;
     end
   end
 
@@ -227,26 +236,21 @@ module kf_retire_prop #(
         first_reg <= 1'b1;
         first_tag_reg <= s_job_tag;
         first_id_reg <= job_fit_id[pick_comb];
-        first_age_reg <= AGE_W'(1);
         first_marker_age_reg <= since_marker_reg + 1'b1;
-      end else if (first_reg) begin
-        if (first_age_reg != '1) first_age_reg <= first_age_reg + 1'b1;
-        if (first_marker_age_reg != '1) first_marker_age_reg <= first_marker_age_reg + 1'b1;
+      end else if (first_reg && first_marker_age_reg != '1) begin
+        first_marker_age_reg <= first_marker_age_reg + 1'b1;
       end
       if (take_second) begin
         second_reg <= 1'b1;
         second_tag_reg <= s_job_tag;
         second_id_reg <= job_fit_id[pick_second_comb];
-        second_age_reg <= AGE_W'(1);
-      end else if (second_reg && second_age_reg != '1) begin
-        second_age_reg <= second_age_reg + 1'b1;
       end
       if (first_hit != '0) first_done_reg <= 1'b1;
       if (second_hit != '0) second_done_reg <= 1'b1;
     end
   end
 
-  // Flags and fit count of the first job's event, from its marker on the output
+  // Flags of the first job's event, from its marker on the output
   logic first_kev;
   logic first_kev_seen_reg;
   logic first_kev_drop_reg;
@@ -264,6 +268,76 @@ module kf_retire_prop #(
     end
   end
 
+  if (START_CHECKS) begin : g_start
+    // ISSUED ONCE
+    start_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(first_done_reg && first_hit != '0));
+    start_one_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) first_hit != '1);
+
+    // ISSUED BY THE DEADLINE, OR DROPPED AND FLAGGED
+    // The last start of an event is in the cycle its marker leaves.
+    start_by_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_hit == '0 || first_marker_age_reg <= AGE_W'(KEV_DELAY));
+    marker_seen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(first_reg && first_marker_age_reg == AGE_W'(KEV_DELAY + 1)) || first_kev_seen_reg);
+    drop_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(first_reg && first_marker_age_reg == AGE_W'(KEV_DELAY + 1)) || first_done_reg ||
+        first_kev_drop_reg);
+
+    // ISSUED IN ORDER
+    // The second job arrived after the first, so it starts later, or in the
+    // same cycle on the higher lane, or the first was dropped at an earlier
+    // deadline.
+    logic first_lost;
+
+    assign first_lost = !first_done_reg && first_marker_age_reg > AGE_W'(KEV_DELAY);
+
+    start_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_hit == '0 || first_done_reg || (first_hit[0] && second_hit[1]) ||
+        (first_lost && second_tag_reg != first_tag_reg));
+  end
+
+  // TRACKED START
+  // A start chosen by the solver retires RETIRE cycles later on its own lane
+  // with its tag and fit ID. With retire_latency, every start retires exactly
+  // once and nothing else retires.
+  logic start_track_reg;
+  logic start_tracked_reg;
+  logic start_lane_reg;
+  logic [TAG_W-1:0] start_tag_reg;
+  logic [FIT_ID_W-1:0] start_id_reg;
+  logic [AGE_W-1:0] start_age_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_track_reg <= 1'b0;
+      start_tracked_reg <= 1'b0;
+      start_age_reg <= '0;
+    end else if (pick_start && !start_tracked_reg && start_now[pick_start_lane]) begin
+      start_track_reg <= 1'b1;
+      start_tracked_reg <= 1'b1;
+      start_lane_reg <= pick_start_lane;
+      start_tag_reg <= start_tag[pick_start_lane];
+      start_id_reg <= start_fit_id[pick_start_lane];
+      start_age_reg <= AGE_W'(1);
+    end else if (start_track_reg && start_age_reg != '1) begin
+      start_age_reg <= start_age_reg + 1'b1;
+    end
+  end
+
+  if (RETIRE_CHECKS) begin : g_retire
+    retire_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(start_track_reg && start_age_reg == AGE_W'(RETIRE)) ||
+        (m_res_valid[start_lane_reg] && m_res_tag[start_lane_reg*TAG_W+:TAG_W] == start_tag_reg &&
+         res_fit_id[start_lane_reg] == start_id_reg));
+  end
+
   // SLOT REUSE
   // Internal state: a start into a busy ring slot would overwrite a fit in
   // flight, which the retire checks see only 96 cycles later.
@@ -278,46 +352,6 @@ module kf_retire_prop #(
       start_slot_free :
       assert property (@(posedge clk) disable iff (!rst_n) !(start && busy));
     end
-  end
-
-  if (JOB_CHECKS) begin : g_job
-    // RETIRE ONCE
-    retire_once :
-    assert property (@(posedge clk) disable iff (!rst_n) !(first_done_reg && first_hit != '0));
-    retire_one_lane :
-    assert property (@(posedge clk) disable iff (!rst_n) first_hit != '1);
-
-    // RETIRE WINDOW
-    // A fit starts at the earliest in the cycle after its arrival and at the
-    // latest at the deadline, so it retires between these two bounds.
-    retire_not_early :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        first_hit == '0 || first_age_reg > AGE_W'(RETIRE));
-    retire_by_deadline :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        first_hit == '0 || first_marker_age_reg <= AGE_W'(LAST_RETIRE));
-
-    // DROP ONLY AT THE DEADLINE, AND FLAGGED
-    marker_seen :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(first_reg && first_marker_age_reg == AGE_W'(KEV_DELAY + 1)) || first_kev_seen_reg);
-    drop_flagged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(first_reg && first_marker_age_reg == AGE_W'(LAST_RETIRE + 1)) || first_done_reg ||
-        first_kev_drop_reg);
-
-    // START ORDER
-    // The second job arrived after the first, so it retires later, or in the
-    // same cycle on the higher result, or the first was dropped at an earlier
-    // deadline.
-    logic first_lost;
-
-    assign first_lost = !first_done_reg && first_marker_age_reg > AGE_W'(LAST_RETIRE);
-
-    retire_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        second_hit == '0 || first_done_reg || (first_hit[0] && second_hit[1]) ||
-        (first_lost && second_tag_reg != first_tag_reg));
   end
 
 endmodule
