@@ -1,196 +1,197 @@
-// Formal wrapper for mtf_out on the event chain: one frame per event, in order, on time.
+// Formal wrapper for mtf_top: every lane event leaves once, in order, on time, within its frame.
 
 module event_once_prop #(
     parameter bit READY_HIGH = 1'b0  // tready held high in every cycle
 ) (
     clk,
-    rst_n,
-    s_rec_valid,
-    s_rec_tag,
-    s_rec_event_id,
-    s_rec_bunch_id,
-    s_rec_status,
-    s_rec_n_stubs,
-    s_rec_n_drop,
-    s_rec_n_ovl,
-    sel_n_tracks,
-    sel_flags,
-    sel_track_ovf,
-    sel_sat,
-    trk_rd_data,
+    s_axis_tdata,
+    s_axis_tvalid,
+    s_axis_tlast,
     m_axis_tready,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
     pick
 );
 
   `include "mtf_defs.vh"
 
   localparam integer AGE_W = 9;
-  localparam integer SEL_DELAY = T_SEL_DONE - T_RECORD;  // record to the selection result
-  localparam integer HEADER_DELAY = D_OUT_F - T_RECORD;  // record to the header, S + D_OUT
-  localparam integer SELQ_W = 3;
-  localparam integer SELQ_DEPTH = 1 << SELQ_W;
+  localparam integer CYCLE_W = 10;
+  localparam integer PHASE_W = 6;
+  localparam integer RESET_CYCLES = 2;  // both resets low from the first cycle
+  localparam integer LANE_START = 8;  // first cycle a lane may send
+  localparam integer WIN_CLOSE = SKEW_MAX;  // last window phase after the slot centre
+  localparam integer WIN_OPEN = EVENT_PERIOD - SKEW_MAX;  // first window phase before it
+  localparam integer HEADER_DELAY = SLOT_START + D_OUT;  // slot centre to the output header
+  localparam integer HEADER_PHASE = HEADER_DELAY % EVENT_PERIOD;
+  localparam integer NTRACKS_W = 5;
 
   input logic clk;
-  input logic rst_n;
-  input logic s_rec_valid;
-  input logic [TAG_W-1:0] s_rec_tag;
-  input logic [EVENT_ID_W-1:0] s_rec_event_id;
-  input logic [BUNCH_ID_W-1:0] s_rec_bunch_id;
-  input logic [N_LANE*LSTAT_W-1:0] s_rec_status;
-  input logic [NSTUBS_W-1:0] s_rec_n_stubs;
-  input logic [CNT8_W-1:0] s_rec_n_drop;
-  input logic [CNT8_W-1:0] s_rec_n_ovl;
-  input logic [NCAND_W-1:0] sel_n_tracks;  // free outputs of the cut middle chain
-  input logic [EVF_W-1:0] sel_flags;
-  input logic sel_track_ovf;
-  input logic sel_sat;
-  input logic [RES_W-1:0] trk_rd_data;
+  input logic [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
+  input logic [N_LANE-1:0] s_axis_tvalid;
+  input logic [N_LANE-1:0] s_axis_tlast;
   input logic m_axis_tready;
-  input logic pick;  // selects the tracked event
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [APB_ADDR_W-1:0] paddr;
+  input logic [31:0] pwdata;
+  input logic [3:0] pstrb;
+  input logic [2:0] pprot;
+  input logic pick;  // selects the tracked event at its lane 0 header
 
-  // CHAIN, CUT
-  // The release, mtf_stub_fmt and mtf_stub_buf are replaced by the record
-  // schedule that stub_buf_banks proves: one record per event at
-  // S_F + T_RECORD, at least a slot apart, with tags counted from 0.
-  // mtf_ht to mtf_track_sel are replaced by their marker schedule: the
-  // selection result of an event arrives at S_F + T_SEL_DONE with its tag,
-  // and its track count, flags and track beats are free.
-  logic [AGE_W-1:0] now_reg;
-  logic [SELQ_W:0] selq_wr_reg;
-  logic [SELQ_W:0] selq_rd_reg;
-  logic [SELQ_DEPTH-1:0][AGE_W-1:0] selq_due_reg;
-  logic [SELQ_DEPTH-1:0][TAG_W-1:0] selq_tag_reg;
-  logic sel_valid;
-  logic [TAG_W-1:0] sel_tag;
-
-  assign sel_valid = selq_wr_reg != selq_rd_reg && selq_due_reg[selq_rd_reg[SELQ_W-1:0]] == now_reg;
-  assign sel_tag = selq_tag_reg[selq_rd_reg[SELQ_W-1:0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now_reg <= '0;
-      selq_wr_reg <= '0;
-      selq_rd_reg <= '0;
-    end else begin
-      now_reg <= now_reg + 1'b1;
-      if (s_rec_valid) begin
-        selq_due_reg[selq_wr_reg[SELQ_W-1:0]] <= now_reg + AGE_W'(SEL_DELAY);
-        selq_tag_reg[selq_wr_reg[SELQ_W-1:0]] <= s_rec_tag;
-        selq_wr_reg <= selq_wr_reg + 1'b1;
-      end
-      if (sel_valid) selq_rd_reg <= selq_rd_reg + 1'b1;
-    end
-  end
-
-  // OUTPUT
-  logic [NCAND_W-1:0] trk_rd_index;
-  logic trk_release;
+  logic rst_n;
+  logic [N_LANE-1:0] s_axis_tready;
   logic [OUT_DATA_W-1:0] m_axis_tdata;
   logic [OUT_USER_W-1:0] m_axis_tuser;
   logic m_axis_tlast;
   logic m_axis_tvalid;
-  logic stat_trunc;
-  logic stat_evt_drop;
-  logic stat_abort;
-  logic stat_track_sent;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
 
-  mtf_out u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .frame_rst_n    (rst_n),
-      .s_rec_valid    (s_rec_valid),
-      .s_rec_tag      (s_rec_tag),
-      .s_rec_event_id (s_rec_event_id),
-      .s_rec_bunch_id (s_rec_bunch_id),
-      .s_rec_status   (s_rec_status),
-      .s_rec_n_stubs  (s_rec_n_stubs),
-      .s_rec_n_drop   (s_rec_n_drop),
-      .s_rec_n_ovl    (s_rec_n_ovl),
-      .s_sel_valid    (sel_valid),
-      .s_sel_tag      (sel_tag),
-      .s_sel_n_tracks (sel_n_tracks),
-      .s_sel_flags    (sel_flags),
-      .s_sel_track_ovf(sel_track_ovf),
-      .s_sel_sat      (sel_sat),
-      .trk_rd_index   (trk_rd_index),
-      .trk_rd_data    (trk_rd_data),
-      .trk_release    (trk_release),
-      .m_axis_tdata   (m_axis_tdata),
-      .m_axis_tuser   (m_axis_tuser),
-      .m_axis_tlast   (m_axis_tlast),
-      .m_axis_tvalid  (m_axis_tvalid),
-      .m_axis_tready  (m_axis_tready),
-      .stat_trunc     (stat_trunc),
-      .stat_evt_drop  (stat_evt_drop),
-      .stat_abort     (stat_abort),
-      .stat_track_sent(stat_track_sent)
+  mtf_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .presetn      (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
   );
 
   // RESET
-  // One reset at power-up, so no frame is open and no abort trailer is due.
-  logic init_reg = 1'b1;
-
-  always_ff @(posedge clk) init_reg <= 1'b0;
-
-  always_comb assume (rst_n == !init_reg);
-
-  // INPUT SCHEDULE
-  // Records on one slot grid that starts in the cycle after reset, any slot
-  // free to be empty, tags counted from 0, and a track count of at most
-  // N_TRACK. A relock, which moves the grid, is left out to keep the run to
-  // minutes.
-  logic [AGE_W-1:0] slot_reg;  // cycle within the slot
+  // Both resets once, at power-up.
+  logic [CYCLE_W-1:0] cycle_reg = '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) slot_reg <= '0;
-    else slot_reg <= slot_reg == AGE_W'(EVENT_PERIOD - 1) ? '0 : slot_reg + 1'b1;
+    if (cycle_reg != '1) cycle_reg <= cycle_reg + 1'b1;
   end
 
-  logic started_reg;
-  logic [AGE_W-1:0] since_start_reg;
-  logic [TAG_W-1:0] start_tag_reg;
+  assign rst_n = cycle_reg >= CYCLE_W'(RESET_CYCLES);
+
+  // APB
+  // Any legal APB4 sequence, idle during reset. The enable must be set by
+  // the first lane cycle, and CTRL is left alone after it, so the slot timer
+  // never unlocks.
+  logic apb_setup_reg = 1'b0;
+  logic apb_wait_reg = 1'b0;
+  logic [APB_ADDR_W+32+4+3:0] apb_hold_reg;
+  logic [APB_ADDR_W+32+4+3:0] apb_now;
+
+  assign apb_now = {pwrite, paddr, pwdata, pstrb, pprot};
+
+  always_ff @(posedge clk) begin
+    apb_setup_reg <= psel && !penable;
+    apb_wait_reg <= psel && penable && !pready;
+    apb_hold_reg <= apb_now;
+  end
+
+  always_comb begin
+    if (!rst_n || cycle_reg < CYCLE_W'(RESET_CYCLES + 2)) assume (!psel);
+    if (apb_setup_reg || apb_wait_reg) assume (psel && penable && apb_now == apb_hold_reg);
+    else assume (!penable);
+    if (cycle_reg >= CYCLE_W'(LANE_START)) assume (u_dut.cfg_en && !u_dut.cfg_relock);
+  end
+
+  // SLOT GRID
+  // The first header locks the grid, with phase 0 at the slot centre. Each
+  // lane sends at most one header per window and only inside windows, and
+  // lane 0 sends one in every window, so every slot releases its event and
+  // lane 0 wins the ID vote. Other beats are free.
+  logic [N_LANE-1:0] header_in;
+  logic locked_reg;
+  logic [PHASE_W-1:0] phase_reg;
+  logic [3:0] slot_reg;  // slot index of the centre last passed
+  logic [N_LANE-1:0] seen_reg;  // lanes with a header in the open window
+  logic in_window;
+  logic window_close;
+  logic [PHASE_W-1:0] phase;
+
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_header_in
+    assign header_in[lane] = s_axis_tvalid[lane] && s_axis_tready[lane] &&
+        s_axis_tdata[lane*LANE_DATA_W+62+:2] == 2'b01;
+  end
+
+  assign phase = locked_reg ? phase_reg : '0;
+  assign in_window = !locked_reg || phase <= PHASE_W'(WIN_CLOSE) || phase >= PHASE_W'(WIN_OPEN);
+  assign window_close = locked_reg && phase_reg == PHASE_W'(WIN_CLOSE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      started_reg <= 1'b0;
-      since_start_reg <= '0;
-    end else if (s_rec_valid) begin
-      started_reg <= 1'b1;
-      since_start_reg <= AGE_W'(1);
-      start_tag_reg <= s_rec_tag;
-    end else if (since_start_reg != '1) begin
-      since_start_reg <= since_start_reg + 1'b1;
+      locked_reg <= 1'b0;
+      phase_reg <= '0;
+      slot_reg <= '0;
+      seen_reg <= '0;
+    end else begin
+      if (header_in != '0 && !locked_reg) begin
+        locked_reg <= 1'b1;
+        phase_reg  <= PHASE_W'(1);
+      end else if (locked_reg) begin
+        phase_reg <= phase_reg == PHASE_W'(EVENT_PERIOD - 1) ? '0 : phase_reg + 1'b1;
+        if (phase_reg == PHASE_W'(EVENT_PERIOD - 1)) slot_reg <= slot_reg + 1'b1;
+      end
+      if (locked_reg && phase_reg == PHASE_W'(WIN_OPEN - 1)) seen_reg <= '0;
+      else seen_reg <= seen_reg | header_in;
     end
   end
 
   always_comb begin
-    if (rst_n) begin
-      assume (!(s_rec_valid && started_reg && since_start_reg < AGE_W'(EVENT_PERIOD)));
-      assume (!s_rec_valid || s_rec_tag == (started_reg ? start_tag_reg + 1'b1 : '0));
-      assume (sel_n_tracks <= NCAND_W'(N_TRACK));
-      assume (!s_rec_valid || slot_reg == '0);
-      assume (!READY_HIGH || m_axis_tready);
+    if (!rst_n || cycle_reg < CYCLE_W'(LANE_START)) assume (s_axis_tvalid == '0);
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      if (header_in[lane]) assume (in_window && !seen_reg[lane]);
     end
+    if (window_close) assume (seen_reg[0] || header_in[0]);
+  end
+
+  // OUTPUT BEATS
+  logic header_out;
+  logic track_out;
+  logic trailer_out;
+  logic [TAG_W-1:0] header_tag;
+  logic [TAG_W-1:0] trailer_tag;
+  logic [CNT8_W-1:0] header_dropped;
+  logic [NTRACKS_W-1:0] header_tracks;
+
+  assign header_out = m_axis_tvalid && m_axis_tuser == OBEAT_HEADER;
+  assign track_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRACK;
+  assign trailer_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRAILER;
+  assign header_tag = m_axis_tdata[OHDR_TAG_LSB+:TAG_W];
+  assign trailer_tag = m_axis_tdata[OTRL_TAG_LSB+:TAG_W];
+  assign header_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
+  assign header_tracks = m_axis_tdata[OHDR_NTRACKS_LSB+:NTRACKS_W];
+
+  always_comb begin
+    if (READY_HIGH) assume (m_axis_tready);
   end
 
   // FRAMES
   logic frame_open_reg;
   logic first_header_reg;
-  logic [TAG_W-1:0] header_tag_reg;
-  logic [NCAND_W-1:0] beats_reg;
-  logic header_out;
-  logic track_out;
-  logic trailer_out;
-  logic [TAG_W-1:0] beat_header_tag;
-  logic [TAG_W-1:0] beat_trailer_tag;
-  logic [CNT8_W-1:0] beat_dropped;
-
-  assign header_out = m_axis_tvalid && m_axis_tuser == OBEAT_HEADER;
-  assign track_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRACK;
-  assign trailer_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRAILER;
-  assign beat_header_tag = m_axis_tdata[OHDR_TAG_LSB+:TAG_W];
-  assign beat_trailer_tag = m_axis_tdata[OTRL_TAG_LSB+:TAG_W];
-  assign beat_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
+  logic [TAG_W-1:0] frame_tag_reg;
+  logic [NTRACKS_W-1:0] beats_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,7 +202,7 @@ module event_once_prop #(
       if (header_out) begin
         frame_open_reg <= 1'b1;
         first_header_reg <= 1'b0;
-        header_tag_reg <= beat_header_tag;
+        frame_tag_reg <= header_tag;
         beats_reg <= '0;
       end
       if (track_out) beats_reg <= beats_reg + 1'b1;
@@ -209,76 +210,113 @@ module event_once_prop #(
     end
   end
 
-  // Every released event leaves once, in tag order, unless it is counted as dropped.
   header_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !header_out || beat_header_tag == (first_header_reg ? TAG_W'(0) : header_tag_reg + 1'b1) +
-      TAG_W'(beat_dropped));
+      !header_out || header_tag ==
+      (first_header_reg ? TAG_W'(0) : frame_tag_reg + 1'b1) + TAG_W'(header_dropped));
   header_closes_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !(header_out && frame_open_reg));
+  header_track_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !header_out || header_tracks <= NTRACKS_W'(N_TRACK));
   track_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !track_out || frame_open_reg);
   trailer_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !trailer_out || frame_open_reg);
-  trailer_tag :
+  trailer_tag_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !trailer_out || beat_trailer_tag == header_tag_reg);
+      !trailer_out || trailer_tag == frame_tag_reg);
   trailer_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !trailer_out || m_axis_tdata[OTRL_NSENT_LSB+:NCAND_W] == beats_reg);
+      !trailer_out || m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == beats_reg);
   trailer_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       !m_axis_tvalid || m_axis_tlast == (m_axis_tuser == OBEAT_TRAILER));
 
-  // TRACKED EVENT
-  // With tready high since reset, the tracked event's header is on the port
-  // in cycle S + D_OUT and not before, its tracks follow on consecutive cycles
-  // and its trailer after them.
+  // HEADERS ON THE GRID
+  // With tready high since reset, a header leaves only in the cycle due for
+  // some slot, and every frame runs without a gap.
   logic ready_reg;
-  logic track_reg;
-  logic tracked_reg;
-  logic [AGE_W-1:0] age_reg;
-  logic [TAG_W-1:0] tag_reg;
-  logic [NCAND_W-1:0] tracks_reg;
-  logic take;
-  logic own_header;
-
-  assign take = s_rec_valid && pick && !tracked_reg;
-  assign own_header = header_out && beat_header_tag == tag_reg;
+  logic [CYCLE_W-1:0] since_lock_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_reg <= 1'b1;
+      since_lock_reg <= '0;
+    end else begin
+      ready_reg <= ready_reg && m_axis_tready;
+      if ((locked_reg || header_in != '0) && since_lock_reg != '1) begin
+        since_lock_reg <= since_lock_reg + 1'b1;
+      end
+    end
+  end
+
+  header_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ready_reg && header_out) || (locked_reg && phase_reg == PHASE_W'(HEADER_PHASE) &&
+                                     since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
+  frame_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ready_reg && frame_open_reg) || (track_out || trailer_out));
+
+  // TRACKED EVENT
+  // The lane 0 header of the tracked slot gives the IDs. Its frame header is
+  // on the port HEADER_DELAY cycles after the slot centre, with the slot
+  // index as tag, its tracks follow and its trailer closes the frame.
+  logic take;
+  logic track_reg;
+  logic tracked_reg;
+  logic [AGE_W-1:0] age_reg;
+  logic [AGE_W-1:0] due_reg;
+  logic [TAG_W-1:0] tag_reg;
+  logic [EVENT_ID_W-1:0] event_id_reg;
+  logic [BUNCH_ID_W-1:0] bunch_id_reg;
+  logic [NTRACKS_W-1:0] tracks_reg;
+  logic early;  // header before the slot centre
+  logic own_header;
+
+  assign take = header_in[0] && pick && !tracked_reg;
+  assign early = locked_reg && phase >= PHASE_W'(WIN_OPEN);
+  assign own_header = header_out && header_tag == tag_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       track_reg <= 1'b0;
       tracked_reg <= 1'b0;
       age_reg <= '0;
     end else begin
-      ready_reg <= ready_reg && m_axis_tready;
       if (take) begin
         track_reg <= 1'b1;
         tracked_reg <= 1'b1;
         age_reg <= AGE_W'(1);
-        tag_reg <= s_rec_tag;
+        due_reg <= early ? AGE_W'(HEADER_DELAY + EVENT_PERIOD) - AGE_W'(phase) :
+            AGE_W'(HEADER_DELAY) - AGE_W'(phase);
+        tag_reg <= early ? TAG_W'(slot_reg + 1'b1) : TAG_W'(slot_reg);
+        event_id_reg <= s_axis_tdata[HDR_EVENT_LSB+:EVENT_ID_W];
+        bunch_id_reg <= s_axis_tdata[HDR_BUNCH_LSB+:BUNCH_ID_W];
       end else if (track_reg && age_reg != '1) begin
         age_reg <= age_reg + 1'b1;
       end
-      if (track_reg && sel_valid && sel_tag == tag_reg) tracks_reg <= sel_n_tracks;
+      if (track_reg && own_header && age_reg == due_reg) tracks_reg <= header_tracks;
     end
   end
 
   header_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && own_header) || age_reg >= AGE_W'(HEADER_DELAY));
+      !(track_reg && own_header) || age_reg >= due_reg);
   header_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && ready_reg && age_reg == AGE_W'(HEADER_DELAY)) || own_header);
+      !(track_reg && ready_reg && age_reg == due_reg) ||
+      (own_header && m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] == event_id_reg &&
+       m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W] == bunch_id_reg));
   tracks_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && ready_reg && age_reg > AGE_W'(HEADER_DELAY) &&
-        age_reg <= AGE_W'(HEADER_DELAY) + AGE_W'(tracks_reg)) || track_out);
+      !(track_reg && ready_reg && age_reg > due_reg &&
+        age_reg <= due_reg + AGE_W'(tracks_reg)) || track_out);
   trailer_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && ready_reg && age_reg == AGE_W'(HEADER_DELAY + 1) + AGE_W'(tracks_reg)) ||
-      (trailer_out && beat_trailer_tag == tag_reg));
+      !(track_reg && ready_reg && age_reg == due_reg + AGE_W'(tracks_reg) + 1'b1) ||
+      (trailer_out && trailer_tag == tag_reg &&
+       m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == tracks_reg));
 
 endmodule

@@ -525,12 +525,48 @@ bind mtf_kf mtf_formal_kf_props u_mtf_formal_kf_props (
     .m_kev_flags (m_kev_flags)
 );
 
+// KALMAN ENGINE
+module mtf_formal_kf_engine_props (
+    clk,
+    rst_n,
+    ring_slot,
+    start,
+    busy_reg
+);
+
+  `include "mtf_defs.vh"
+
+  localparam integer RING_W = $clog2(KF_RING);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [RING_W-1:0] ring_slot;
+  input logic start;
+  input logic [KF_RING-1:0] busy_reg;
+
+  start_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_reg[ring_slot]);
+
+endmodule
+
+bind mtf_kf_engine mtf_formal_kf_engine_props u_mtf_formal_kf_engine_props (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ring_slot(ring_slot),
+    .start    (start),
+    .busy_reg (busy_reg)
+);
+
 // EVENT CHAIN
 module mtf_formal_event_props (
     clk,
     rst_n,
     raw_start,
     raw_tag,
+    close_valid,
+    close_tag,
+    close_event_id,
+    close_bunch_id,
     m_axis_tdata,
     m_axis_tuser,
     m_axis_tlast,
@@ -541,11 +577,16 @@ module mtf_formal_event_props (
   `include "mtf_defs.vh"
 
   localparam integer HEADER_DELAY = D_OUT - (L_IN - L_FMT);  // raw start to the header
+  localparam integer NTRACKS_W = 5;
 
   input logic clk;
   input logic rst_n;
   input logic raw_start;
   input logic [TAG_W-1:0] raw_tag;
+  input logic close_valid;
+  input logic [TAG_W-1:0] close_tag;
+  input logic [EVENT_ID_W-1:0] close_event_id;
+  input logic [BUNCH_ID_W-1:0] close_bunch_id;
   input logic [OUT_DATA_W-1:0] m_axis_tdata;
   input logic [OUT_USER_W-1:0] m_axis_tuser;
   input logic m_axis_tlast;
@@ -558,6 +599,8 @@ module mtf_formal_event_props (
   logic [TAG_W-1:0] beat_header_tag;
   logic [TAG_W-1:0] beat_trailer_tag;
   logic [CNT8_W-1:0] beat_dropped;
+  logic [NTRACKS_W-1:0] beat_tracks;
+  logic [NTRACKS_W-1:0] beat_sent;
 
   assign header_out = m_axis_tvalid && m_axis_tuser == OBEAT_HEADER;
   assign track_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRACK;
@@ -566,12 +609,15 @@ module mtf_formal_event_props (
   assign beat_header_tag = m_axis_tdata[OHDR_TAG_LSB+:TAG_W];
   assign beat_trailer_tag = m_axis_tdata[OTRL_TAG_LSB+:TAG_W];
   assign beat_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
+  assign beat_tracks = m_axis_tdata[OHDR_NTRACKS_LSB+:NTRACKS_W];
+  assign beat_sent = m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W];
 
   // FRAMES
   logic frame_open;
   logic first_header;
   logic [TAG_W-1:0] header_tag;
-  logic [NCAND_W-1:0] beats;
+  logic [NTRACKS_W-1:0] header_tracks;
+  logic [NTRACKS_W-1:0] beats;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -583,6 +629,7 @@ module mtf_formal_event_props (
         frame_open <= 1'b1;
         first_header <= 1'b0;
         header_tag <= beat_header_tag;
+        header_tracks <= beat_tracks;
         beats <= '0;
       end
       if (track_out) beats <= beats + 1'b1;
@@ -596,6 +643,9 @@ module mtf_formal_event_props (
       (first_header ? TAG_W'(0) : header_tag + 1'b1) + TAG_W'(beat_dropped));
   header_closes_frame :
   assert property (@(posedge clk) disable iff (!rst_n) header_out |-> !frame_open);
+  header_track_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_out |-> beat_tracks <= NTRACKS_W'(N_TRACK));
   track_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) track_out |-> frame_open);
   trailer_in_frame :
@@ -604,12 +654,55 @@ module mtf_formal_event_props (
   assert property (@(posedge clk) disable iff (!rst_n)
       trailer_out |-> beat_trailer_tag == header_tag);
   trailer_count :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> beat_sent == beats);
+  trailer_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trailer_out |-> m_axis_tdata[OTRL_NSENT_LSB+:NCAND_W] == beats);
+      m_axis_tvalid |-> m_axis_tlast == (m_axis_tuser == OBEAT_TRAILER));
 
-  // HEADER ON TIME
+  // EVENT IDS
+  // Released events queue in release order. A header first skips the events
+  // it counts as dropped, then carries the tag and the reference IDs of the
+  // next one.
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic [EVENT_ID_W-1:0] event_id;
+    logic [BUNCH_ID_W-1:0] bunch_id;
+  } release_t;
+
+  release_t released[$];
+  logic ids_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released.delete();
+      ids_ok <= 1'b1;
+    end else begin
+      if (header_out && m_axis_tready) begin
+        for (int k = 0; k < int'(beat_dropped) && released.size() > 0; k++) begin
+          void'(released.pop_front());
+        end
+        if (released.size() == 0) begin
+          ids_ok <= 1'b0;
+        end else begin
+          if (released[0].tag != beat_header_tag ||
+              released[0].event_id != m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] ||
+              released[0].bunch_id != m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W]) begin
+            ids_ok <= 1'b0;
+          end
+          void'(released.pop_front());
+        end
+      end
+      if (close_valid) released.push_back('{close_tag, close_event_id, close_bunch_id});
+    end
+  end
+
+  header_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) ids_ok);
+
+  // ON TIME AND WITHIN THE BOUND
   // While tready has been high since reset, the header of every released
-  // event is on the port exactly HEADER_DELAY cycles after its release.
+  // event is on the port exactly HEADER_DELAY cycles after its release, its
+  // tracks follow without a gap and the trailer counts all of them.
   logic ready_since_reset;
   logic [HEADER_DELAY:1] release_hist;
   logic [HEADER_DELAY:1][TAG_W-1:0] release_tag_hist;
@@ -632,17 +725,27 @@ module mtf_formal_event_props (
   header_only_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       ready_since_reset && header_out |-> release_hist[HEADER_DELAY]);
+  frame_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_since_reset && frame_open |-> track_out || trailer_out);
+  trailer_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_since_reset && trailer_out |-> beat_sent == header_tracks);
 
 endmodule
 
 bind mtf_top mtf_formal_event_props u_mtf_formal_event_props (
-    .clk          (clk),
-    .rst_n        (dp_rst_n),
-    .raw_start    (raw_start),
-    .raw_tag      (raw_tag),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready)
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .raw_start     (raw_start),
+    .raw_tag       (raw_tag),
+    .close_valid   (close_valid),
+    .close_tag     (close_tag),
+    .close_event_id(close_event_id),
+    .close_bunch_id(close_bunch_id),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tuser  (m_axis_tuser),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready)
 );
