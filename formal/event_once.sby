@@ -21,12 +21,7 @@ flatten
 opt_clean
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
-opt -fast
-peepopt
-wreduce
-opt -fast
 techmap
-opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 splitnets -driver

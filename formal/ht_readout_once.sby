@@ -10,10 +10,14 @@ read_slang -DMTF_SMALL --no-implicit-memories --top ht_readout_once_prop mtf_ht_
 prep -top ht_readout_once_prop
 flatten
 opt -full
+peepopt
+wreduce
+opt -full
 techmap
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
+splitnets -driver
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean

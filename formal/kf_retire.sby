@@ -6,7 +6,7 @@ retire
 [options]
 mode bmc
 schedule: depth 136
-starts: depth 80
+starts: depth 44
 retire: depth 136
 
 [engines]
