@@ -361,22 +361,26 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
 Formal
 ------
 
-The formal proofs run SymbiYosys on single units in the small configuration
-(``MTF_SMALL``: 2 lanes, a 4 x 8 array, 4 stubs per lane, 4 candidates and
+The formal proofs run SymbiYosys in the small configuration (``MTF_SMALL``:
+2 lanes of one layer each, a 4 x 8 array, 4 stubs per lane, 4 candidates and
 2 engines). Each proof has a wrapper, ``formal/<proof>_prop.sv``, that
-instantiates the unit, holds its inputs to the schedule of the architecture
-notes and states the properties as clocked one-expression assertions, with
-helper registers for the history. The unit starts from arbitrary flop values
-and is reset in the first cycle. ``make formal`` runs every
-``formal/<proof>.sby`` into ``build/formal/<proof>/`` and prints
+instantiates a unit or the whole ``mtf_top``, holds its inputs to the
+schedule of the specification and states the properties as clocked
+one-expression assertions, with helper registers for the history. The design
+starts from arbitrary flop and RAM values and is reset at the start.
+``make formal`` runs every ``formal/<proof>.sby`` into
+``build/formal/<proof>/`` (one directory per task) and prints
 ``PASS formal/<proof>`` only when SymbiYosys ends every task with
-``DONE (PASS)``. An undecided induction, an error or the time-out of
-``FORMAL_TIMEOUT`` seconds (1200 by default) fails the proof. The target is
-not yet part of the CI script.
+``DONE (PASS)``. A failed assertion, an undecided induction, an error and the
+time-out of ``FORMAL_TIMEOUT`` seconds (1200 by default) all fail the proof.
 
 A ``prove`` run is a k-induction and holds for every reachable state. A
 ``bmc`` run holds for the stated number of cycles after reset and says
-nothing beyond them.
+nothing beyond them. Before the solver runs, the scripts of ``kf_retire``,
+``ht_readout_once`` and ``event_once`` flatten the design, split every net
+into bits and delete what the assertions and assumptions do not read. The
+cone is then exact to the bit, which took the Kalman proof from 137,000 to
+6,500 cells.
 
 .. list-table::
    :header-rows: 1
@@ -397,19 +401,23 @@ nothing beyond them.
        counts the stubs of the good lanes.
      - smtbmc yices, prove, k-induction depth 4
      - PASS
-     - 15 s
+     - 2.2 min
    * - ``kf_retire``
-     - ``mtf_kf`` with ``mtf_kf_update`` cut, its outputs free. The marker
-       leaves ``T_FIT_DEADLINE - T_JEV`` cycles after it came, with its tag.
-       A result leaves 96 cycles after its start. A job retires at most once
-       and on one lane, no earlier than 97 cycles after it arrived and no
-       later than 96 cycles after its deadline. A job that never retires has
-       its event's marker carry ``FIT_DROP``. A later job retires after an
-       earlier one, in the same cycle on the higher result, or after the
-       earlier one was dropped at an earlier deadline.
-     - abc bmc3, bmc, depth 160
-     - FAIL at step 100 (see below)
-     - 5 min
+     - ``mtf_kf`` with ``mtf_kf_update`` cut. Task ``schedule``: the marker
+       leaves ``KEV_DELAY`` cycles after it came, with its tag, every start
+       gives exactly one result on its lane 96 cycles later and no result
+       comes without a start, and no engine starts a fit in a busy ring
+       slot. Task ``starts``: a job is started at most once and on one lane,
+       no later than ``KEV_DELAY`` cycles after its marker, and a job that is
+       never started has its event's marker carry ``FIT_DROP``. A later job
+       starts after an earlier one, in the same cycle on the higher lane, or
+       after the earlier one was dropped at an earlier deadline. Task
+       ``retire``: the result of a start carries the tag and fit ID of the
+       job started.
+     - abc bmc3, bmc, depth 136 (``schedule``, ``retire``) and 44
+       (``starts``)
+     - PASS (all three tasks)
+     - ``schedule`` 43 min, ``starts`` 10 min, ``retire`` 6 min
    * - ``ht_readout_once``
      - ``mtf_ht``. One candidate set per event at ``S_F + T_CAND_READY``,
        with the event's tag, in order. The count is at most ``N_CAND`` and
@@ -417,96 +425,199 @@ nothing beyond them.
        twice in a set.
      - abc bmc3, bmc, depth 150
      - PASS
-     - 1.5 min
+     - 42 min
    * - ``event_once``
-     - ``mtf_out``, fed by the record schedule that ``stub_buf_banks``
-       proves and by the marker schedule of the cut units between. Headers
-       come in tag order, each tag the previous one plus one plus the
-       header's ``DROPPED``. A frame is a header, its tracks and a trailer
-       with ``tlast``, the trailer carries the header's tag and counts the
-       tracks sent, and frames never interleave. With ``tready`` high since
-       reset, the header of every event is on the port in cycle
-       ``S + D_OUT`` and not before, its tracks follow on consecutive cycles
-       and its trailer right after them.
-     - abc bmc3, bmc, depth 310 with ``tready`` high and depth 240 with any
-       ``tready``
-     - PASS
-     - 8 min, both runs in parallel
+     - ``mtf_top`` with ``mtf_kf_update`` and the geometry RAM cut, from the
+       lane and APB ports to the output port. Headers come in tag order,
+       each tag the previous one plus one plus the header's ``DROPPED``, and
+       count at most ``N_TRACK`` tracks. A frame is a header, its tracks and
+       a trailer with ``tlast``, the trailer carries the header's tag and
+       counts the tracks sent, and frames never interleave. With ``tready``
+       high since reset, a header leaves only in a due cycle of the slot
+       grid, frames have no gaps, and the lane 0 header of every slot gives
+       one frame whose header leaves in cycle ``S + D_OUT`` (not before) with
+       the slot's tag and the lane's event and bunch IDs, whose tracks
+       follow and whose trailer counts all of them.
+     - abc bmc3, bmc, depth 300 with ``tready`` high (``ready``) and with
+       any ``tready`` (``stall``)
+     - Not decided (see below)
+     - Front end over 30 min, stopped
 
-The depths are chosen to cover whole event lifetimes. In ``ht_readout_once``
-the third event, the first to reuse a Hough page, has its candidate set
-checked by cycle 150. In ``event_once`` the run with ``tready`` high sees the
-frames of three events, and the run with any ``tready`` sees the first frame
-under every stall pattern.
+The run times were measured with ``make formal/<proof>`` (``-j 2``) on the
+shared 8-core build machine while it ran at a load of 30 to 40, so they are
+upper bounds. On the same machine with little load, before the small
+configuration had two layers, ``stub_buf_banks`` took 14 s and
+``ht_readout_once`` 3 min, so the table is not the CI figure. ``make formal``
+as a whole does not yet fit the 20-minute limit per proof that CI needs.
+
+Depths
+~~~~~~
+
+A bounded depth must hold a whole event, from its first input to its last
+output, including the reuse of the resource that the proof is about.
+
+- ``ht_readout_once``: the third event, the first to reuse a Hough page, has
+  its candidate set checked by cycle 150.
+- ``kf_retire``: the first marker can come in cycle 1, its jobs follow, the
+  last start is ``KEV_DELAY = T_FIT_DEADLINE - T_JEV = 37`` cycles after the
+  marker and its result 96 cycles later, so every fit of the first event is
+  issued and retired by cycle 135. Depth 136 holds that whole lifetime, and
+  in the ``schedule`` task also the slot reuse by the starts of the second
+  event (its marker is in cycle 37 at the earliest). The ``starts`` task
+  ends at the issue. Its depth of 44 holds the whole issue of the first
+  event (last start in cycle 38, drop check in cycle 39) and the arrival of
+  the second event's jobs, but not their starts: the earliest comes at step
+  44, where the solver slowed to many minutes per step.
+- ``event_once``: the first lane header can come in cycle 8, its slot
+  centre is that cycle and the frame header leaves ``SLOT_START + D_OUT =
+  283`` cycles later, with at most ``N_TRACK`` tracks and the trailer after
+  it. Depth 300 holds the whole frame of the first event.
 
 Inputs and cuts
 ~~~~~~~~~~~~~~~
 
-Each wrapper assumes only what the architecture notes give the unit's
-inputs:
+Each wrapper assumes only what the specification gives the inputs:
 
-- Event starts (``S_F``, rz_filter markers, records) are at least
-  ``EVENT_PERIOD`` cycles apart, with tags counted up by one.
-- Formatted stubs come in the stub window, ``S_F`` to ``S_F + T_STUB_CLOSE``.
-  The close of the latest event comes at ``S_F + T_CLOSE - 1`` with its tag,
-  and the good-lane mask at ``S_F + T_CLOSE``.
-- The jobs of an event follow its marker, one candidate per cycle in rank
-  order for at most ``N_CAND`` cycles, with fit ID ``{rank, combination}``
-  and combination 1 only next to combination 0. The event flags on the
-  marker have ``FIT_DROP`` clear.
-- ``HT_THRESH`` is constant and in its legal range.
+- Lanes of ``event_once``: a header only inside the header window of a slot
+  (``SKEW_MAX`` cycles either side of the slot centre, the first header
+  locking the grid), at most one per lane and window, and one from lane 0 in
+  every window, so that every slot releases an event and lane 0 holds the
+  reference IDs. Stub, trailer and other beats are free in every cycle, so
+  CRC, count, protocol and truncation errors are all in the proof.
+- APB of ``event_once``: any legal APB4 sequence, idle for the first four
+  cycles. ``CTRL.EN`` is set by cycle 8, when the lanes may start, and
+  ``CTRL`` is not written after that, so the slot timer never unlocks. Every
+  other register and table, and the geometry and scattering tables from
+  their arbitrary start values, are free.
+- Unit proofs: event starts (``S_F``, rz_filter markers) at least
+  ``EVENT_PERIOD`` cycles apart with tags counted up by one, formatted stubs
+  in the stub window ``S_F`` to ``S_F + T_STUB_CLOSE``, the close of the
+  latest event at ``S_F + T_CLOSE - 1`` with its tag and the good-lane mask
+  at ``S_F + T_CLOSE``.
+- ``kf_retire``: the jobs of an event follow its marker, one candidate per
+  cycle in rank order for at most ``N_CAND`` cycles, with fit ID
+  ``{rank, combination}`` and combination 1 only next to combination 0. The
+  event flags on the marker have ``FIT_DROP`` clear.
+- ``ht_readout_once``: ``HT_THRESH`` is constant and in its legal range.
 
-The proofs of single events pick the event, and the stub or job within it,
-by free inputs that the solver chooses, so a pass holds for every event.
-Three abstractions are used:
+The proofs of single events pick the event, and the stub, job or start
+within it, by free inputs that the solver chooses, so a pass holds for every
+event. These abstractions are used:
 
+- ``mtf_kf_update`` is read as a black box and cut in ``kf_retire`` and
+  ``event_once``, so its outputs are free in every cycle. The engine retires
+  from its own ring schedule, so no control passes through it.
+- ``event_once`` also cuts the geometry RAM (``mtf_ram_1p``), so every
+  lookup returns a free word. This covers every table content and every
+  table write, and removes 256 entries of data from the cone.
 - ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
   the window-valid bit and the overlap bit) with the stored one, which keeps
   the other RAM bits out of the proof. The RAM stores every bit alike.
-- ``kf_retire`` reads ``mtf_kf_update`` as a black box and cuts it, so its
-  outputs are free in every cycle, as the architecture notes require.
-- ``event_once`` replaces the chain from the lane release to the record by
-  the record schedule that ``stub_buf_banks`` proves, and ``mtf_ht`` to
-  ``mtf_track_sel`` by their marker schedule, with free track counts,
-  flags and track beats. Records come on one slot grid from reset, so a
-  relock is not covered. Without the grid the run stayed at the first
-  header check for more than five minutes and was stopped. The whole
-  ``mtf_top`` could not be used: with two lanes there is one layer and no
-  layer pair, ``mtf_rz_filter`` and ``mtf_regs`` do not elaborate at
-  ``MTF_SMALL``, and no r-z seed and so no fit can form.
+- ``kf_retire`` and ``event_once`` apply one reset, at power-up. With a
+  reset free in every cycle the calendar state is unknown in every step, and
+  the Kalman run slowed to a minute per step before step 90 and was
+  stopped. Resets in traffic are left to the simulation twins and the reset
+  cases of the testbench.
+- ``kf_retire`` splits "issued once, retired once" in two. The ``starts``
+  task follows a job from its arrival to its start, the ``retire`` task
+  follows a start to its result, and ``retire_latency`` in the ``schedule``
+  task ties every result to exactly one start. Together they give that every
+  job is started once and retires once, in order, or is dropped with
+  ``FIT_DROP`` on its marker. As one task the tracked jobs slowed the solver
+  to minutes per step past step 100.
+
+Vacuity
+~~~~~~~
 
 A proof under contradictory assumptions would pass without checking
-anything, so each set of assumptions was checked once by hand for the
-scenarios that matter. Cover statements on ``stub_buf_banks`` reached a fill
-during a replay, the reuse of a bank by the fourth event (step 110) and a
-replayed stub with data. For ``ht_readout_once`` and ``event_once`` an added
-assertion that must fail did fail: a full candidate set of the third event,
-and a trailer of a frame with two tracks for the second event. These checks
-are not part of ``make formal``.
+anything, so each set of assumptions was checked once by hand with planted
+assertions that must fail. Each one ran alone, with every property of the
+proof switched off, in a copy of the wrapper that is not part of
+``make formal``:
 
-Known failures
-~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
 
-``kf_retire`` fails ``retire_latency`` at step 100. A marker comes in cycle
-1, two jobs in cycle 2, and both engines start in cycle 3, so both results
-are due in cycle 99. None comes, because ``mtf_kf_engine`` takes the valid
-of its last round (``f1_valid``) and its state write-back from the
-``out_valid`` and ``out_hit`` outputs of ``mtf_kf_update``, which are free
-when the update is cut. The engine already carries its own copy of the
-entry valid and the last-round flag (``ent_valid``, ``ent_last``), so it can
-retire from those.
+   * - Proof
+     - Planted assertion, which must fail
+     - Result
+   * - ``kf_retire``
+     - A tracked job is never started
+     - Fails at step 9
+   * - ``kf_retire``
+     - The pending FIFO never holds 6 jobs
+     - Fails at step 6
+   * - ``kf_retire``
+     - The first job (lane 0) and the second (lane 1) never start together
+     - Fails at step 8
+   * - ``kf_retire``
+     - Jobs of two different events are never both started
+     - Fails at step 45
+   * - ``kf_retire``
+     - A tracked start on lane 1 never reaches its retire cycle
+     - Fails at step 104
+   * - ``kf_retire``
+     - The two lanes never retire in the same cycle
+     - Fails at step 104
+
+The ``FIT_DROP`` case of ``drop_flagged`` was not checked for
+reachability. By count it is not expected under these assumptions (at most
+8 jobs per event against a start pair every 6 cycles), so the check most
+likely holds without its drop branch being exercised. The planted checks of ``stub_buf_banks`` (cover statements on a
+fill during a replay, the reuse of a bank by the fourth event at step 110
+and a replayed stub with data) and of ``ht_readout_once`` (a full candidate
+set of the third event) date from before the small configuration had two
+layers and were not run again. No planted check was run for ``event_once``.
+
+Known failures and limits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``event_once`` has not been decided. With the first script the Yosys
+  front end had not finished after 50 minutes on the whole small top (about
+  160,000 cells after mapping, before the cone was cut), and the run was
+  stopped before the solver started. The script now cuts the cone before
+  and after mapping and runs no other optimization. That run was still
+  splitting nets after 30 minutes and was stopped as well. Until the proof
+  passes, ``make formal`` fails on it.
+- ``ht_readout_once`` passed in 3 minutes while the small configuration had
+  one layer. Since the merge of two layers (one lane each) it takes
+  42 minutes on the loaded machine, likely because a cell can now count two
+  layers and pass the threshold on many more stub patterns.
+- ``kf_retire`` and ``event_once`` reset only at power-up, and
+  ``event_once`` keeps the slot timer locked (no relock, ``CTRL.EN``
+  constant, a lane 0 header in every window, no late header).
+- A net split into bits no longer matches the witness map of SymbiYosys, so
+  a failing assertion in the scripts of ``kf_retire``, ``ht_readout_once``
+  and ``event_once`` ends as ``DONE (ERROR)``
+  with a witness signal mismatch instead of a trace. It still fails the
+  proof. For a trace, the run is repeated with ``splitnets -driver`` removed
+  from the script.
+- The earlier failure of ``kf_retire`` at step 100 is fixed: the engine now
+  retires from its own ring schedule (``ent_valid``, ``ent_last``) instead of
+  the outputs of the cut update.
 
 Concurrent twins
 ~~~~~~~~~~~~~~~~
 
 Every property is also written as concurrent SVA in
-``dv/checkers/mtf_formal_props.sv``, bound into ``mtf_stub_buf``,
-``mtf_ht``, ``mtf_kf`` and ``mtf_top`` and listed in
+``dv/checkers/mtf_formal_props.sv``, bound into ``mtf_stub_buf``, ``mtf_ht``,
+``mtf_kf``, ``mtf_kf_engine`` and ``mtf_top`` and listed in
 ``dv/checkers/checkers.f``. The twins check every event instead of a picked
-one: a shadow store for the stub buffer and a job scoreboard for the Kalman
-unit. The job checks hold for the input schedule above and switch off, with
-a note in the log, when a bench breaks it (the overload segment of the
-``kf`` unit bench). They passed in the ``kf`` and ``ht`` unit benches, built
-with the file added because their file lists name their own checkers only,
-and in every top-level case of the last ``.ci/run``, whose bench compiles
-``dv/checkers/checkers.f``.
+one: a shadow store for the stub buffer, a job scoreboard for the Kalman unit
+and a queue of released events for the output. The job checks hold for the
+input schedule above and switch off, with a note in the log, when a bench
+breaks it (the overload segment of the ``kf`` unit bench). The event twin
+takes each event's reference IDs from the lane close, skips the events that
+a header counts as dropped, and holds the on-time and gap-free checks while
+``tready`` has been high since reset. The slot-reuse twin and the other Kalman twins passed in
+the ``kf`` unit bench at full size, before the engine change, and in the
+``kf_small`` unit bench after it, with the spread calendar, both built by hand with the file added, since their
+file lists name their own checkers only. In the small run the job checks
+switched off part way through, when the bench left the formal input
+schedule. All twins, the changed event twin included (release queue, track cap,
+``tlast``, frames without gaps, trailer count), passed in
+``make top_small/small_full_load`` (200 events at the small size, job checks
+on throughout), whose bench compiles ``dv/checkers/checkers.f``. The
+full-size top bench was not built in this session, so the changed event
+twin has not yet run in the full-size cases.
