@@ -169,14 +169,46 @@ elab:
 # times the netlist at the slow corner. It passes when setup slack on
 # register-to-register paths is not negative. It builds in
 # $(SYNTH_BUILD)/<top>/ and is not part of CI.
+#
+# A flat run of the whole block, or of mtf_kf with its eight engines, needs
+# more memory than we have. These two are built from the netlists of their
+# parts (SYNTH_PARTS_<top>, SYNTH_JOBS at a time, one core each) and their own
+# glue, and the joined netlist is timed as one design. A part's netlist is
+# reused while none of its sources is newer.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
 SYNTH_BUILD ?= build/synth
 SYNTH_CORES ?= 3
+SYNTH_JOBS ?= 3
+SYNTH_PARTS_mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
+  mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
+SYNTH_PARTS_mtf_kf := mtf_kf_engine
+SYNTH_PARTS := $(SYNTH_PARTS_$(SYNTH_TOP))
+SYNTH_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(SYNTH_LIST) \
+  syn/config.mk syn/constraint.sdc syn/synth.sh
+SYNTH_FILES_mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
+SYNTH_FILES_mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
+SYNTH_FILES_mtf_kf := rtl/mtf_kf.v
+SYNTH_FILES_mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v rtl/mtf_kf*.vh))
 
-.PHONY: synth
-synth:
-	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
+.PHONY: synth synth-parts
+synth: $(if $(SYNTH_PARTS),synth-parts)
+	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS)" \
+	  syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
+
+synth-parts:
+	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) \
+	  $(foreach part,$(SYNTH_PARTS),$(SYNTH_BUILD)/$(part)/netlist.v)
+
+# A part that misses timing still gives its netlist, because the run above it
+# times every path again. Its FAIL line stays in the output.
+define synth_part
+$(SYNTH_BUILD)/$(1)/netlist.v: $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v)) $(SYNTH_COMMON) \
+  $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_BUILD)/$(part)/netlist.v)
+	@NUM_CORES=1 SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS_$(1))" \
+	  syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
+endef
+$(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf),$(eval $(call synth_part,$(part))))
 
 # FORMAL
 # Each formal/<proof>.sby runs from the repository root into

@@ -14,9 +14,14 @@ fail() {
   exit 1
 }
 
+parts=${SYNTH_PARTS:-}
+glue=$work/glue
+netlist=$work/results/ihp-sg13g2/$top/base/1_2_yosys.v
+flow_work=$work
+
 orfs() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
-    MTF_FILE_LIST="$root/$list" WORK_HOME="$root/$work" NUM_CORES="${NUM_CORES:-3}" "$@"
+    MTF_FILE_LIST="$root/$list" WORK_HOME="$root/$flow_work" NUM_CORES="${NUM_CORES:-3}" "$@"
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the flow"
@@ -29,10 +34,39 @@ done)
 
 # SYNTHESIS
 mkdir -p "$work"
+rm -f "$work/netlist.v"
 orfs clean_synth > /dev/null 2>&1
-if ! orfs synth > "$work/synth.log" 2>&1; then
-  fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
+if [ -z "$parts" ]; then
+  if ! orfs synth > "$work/synth.log" 2>&1; then
+    fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
+  fi
+else
+  # Glue logic with the units as black boxes, then the unit netlists joined
+  # to it and linked as one design.
+  parts=()
+  for part_name in $parts; do
+    part=${SYNTH_BUILD:-build/synth}/$part_name/netlist.v
+    [ -f "$part" ] || fail "no netlist of $part_name"
+    parts+=("$root/$part")
+  done
+  flow_work=$glue
+  mkdir -p "$glue"
+  orfs clean_synth > /dev/null 2>&1
+  if ! orfs "$root/$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" SYNTH_BLACKBOXES="$parts" \
+    > "$work/glue.log" 2>&1; then
+    fail "glue synthesis, see $work/glue.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/glue.log")"
+  fi
+  # The black-box instances carry the units' parameters, which the unit
+  # netlists no longer have, so they are dropped before the link.
+  perl -0pe 's/^(  mtf_\w+) #\(\n.*?^  \) /$1 /gms' \
+    "$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" > "$work/glue.v"
+  flow_work=$work
+  if ! orfs synth SYNTH_NETLIST_FILES="$root/$work/glue.v ${parts[*]}" \
+    > "$work/synth.log" 2>&1; then
+    fail "netlist link, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
+  fi
 fi
+cp "$netlist" "$work/netlist.v"
 
 # TIMING
 if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
@@ -40,7 +74,7 @@ if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
   fail "timing, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"
 fi
 
-grep '^GROUP ' "$work/timing.log" | sed 's/^GROUP /  /' > "$work/summary.txt"
+grep -E '^(GROUP|UNIT) ' "$work/timing.log" | sed -E 's/^(GROUP|UNIT) /  /' > "$work/summary.txt"
 [ -s "$work/summary.txt" ] || fail "no timing summary in $work/timing.log"
 
 verdict=$(grep -m 1 '^VERDICT ' "$work/timing.log" | cut -d' ' -f2)

@@ -44,6 +44,35 @@ foreach inst [$block getInsts] {
 puts [format "GROUP size: %d cells (%.0f um^2), %d macros (%.0f um^2)" \
   $cell_count $cell_area $macro_count $macro_area]
 
+# SIZE PER UNIT
+# In the top-level run the unit netlists are linked under their instance
+# names, so a cell is charged to the instance before the first slash. Cells of
+# the glue, the buffers of the repair above and every cell of a run on one
+# unit go to "top".
+set units {}
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  set unit top
+  if {[regexp {^([^/]+)/} $name match prefix]} {
+    set unit $prefix
+  }
+  if {![dict exists $units $unit]} {
+    dict set units $unit {0 0 0.0 0}
+  }
+  lassign [dict get $units $unit] count flops area macros
+  set master [$inst getMaster]
+  set size [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr count
+    if {[$master isSequential]} {
+      incr flops
+    }
+  }
+  dict set units $unit [list $count $flops [expr {$area + $size}] $macros]
+}
+
 # PATH GROUPS
 group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
 group_path -name in2reg -from [all_inputs -no_clocks]
@@ -79,6 +108,35 @@ foreach group $groups {
     -fields {fanout cap slew} >> $report
   report_checks -path_delay max -scenes slow -path_group $group -group_path_count 40 \
     -endpoint_path_count 1 -slack_max 0 -format end >> $report
+}
+
+# REGISTER PATHS PER UNIT
+# Worst register-to-register setup path that ends in each unit.
+set registers [all_registers -cells]
+set unit_regs {}
+foreach cell $registers {
+  set unit top
+  if {[regexp {^([^/]+)/} [get_full_name $cell] match prefix]} {
+    set unit $prefix
+  }
+  dict lappend unit_regs $unit $cell
+}
+foreach unit [lsort [dict keys $units]] {
+  lassign [dict get $units $unit] count flops area macros
+  set slack_text "no register paths"
+  if {[dict size $units] == 1} {
+    set slack_text "see reg2reg"
+  } elseif {[dict exists $unit_regs $unit]} {
+    set paths [find_timing_paths -path_delay max -scenes slow -from $registers \
+      -to [dict get $unit_regs $unit] -group_path_count 1 -sort_by_slack]
+    if {[llength $paths]} {
+      set path [lindex $paths 0]
+      set slack_text [format "worst reg2reg slack %.3f ns, %s -> %s" [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  puts [format "UNIT %s: %d cells, %d flops, %.0f um^2, %d macros, %s" \
+    $unit $count $flops $area $macros $slack_text]
 }
 
 set hold_paths [find_timing_paths -path_delay min -scenes fast -group_path_count 1 -sort_by_slack]
