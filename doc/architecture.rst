@@ -432,6 +432,40 @@ The deskew FIFO is 24 deep instead of 16, because a lane may lead the lane
 that locked the slot timer by up to 8 cycles and then waits up to 17 cycles
 for the release.
 
+Area
+----
+
+The block is built from standard cells except for the geometry table and the
+stub buffer, which sit on SRAM macros. We take the cell counts from
+``make synth SYNTH_TOP=<unit>`` and split them by structure with a coarse
+Yosys pass over the unit (after ``proc``, ``wreduce`` and ``alumacc``), whose
+``stat -width`` counts word-level cells in bits per module. The three largest
+units measured so far are the Hough transform, the stub collector and the r-z
+filter, each with 410,000 to 470,000 cells.
+
+- In ``mtf_ht`` the array dominates, with 67,000 of the unit's 80,000 flop
+  bits (the 49 kbit of lane masks and the wave stage registers). Around them
+  sit 246,000 bits of multiplexers and 195,000 bits of AND and OR for the
+  vote write and the column-pair read select, and 49,000 bits of shifters
+  that turn each lane's bin edges into bin masks in every column. The rank
+  network adds 43,000 multiplexer bits and 17,600 bits of equality compare.
+- In ``mtf_stub_collect`` list storage dominates. The 24 candidates hold
+  41,800 flop bits, and the stream copy, which frees the lists for the next
+  event, holds most of the other 34,900. The list append and the stream load
+  and shift add 212,000 multiplexer bits. The window compares of 24
+  candidates against 12 lanes come to about 21,000 adder bits, a small share.
+- In ``mtf_rz_filter`` the multipliers dominate. Each of the 16 seed
+  pipelines has 14 of them (slope, inner and outer radius products), 224 in
+  all, next to 26,000 adder bits of window and residual arithmetic. The
+  33,000 flop bits are the lists that travel with the candidate through 10
+  stages and the seed stage registers.
+
+We expect the Kalman fit to be larger than all three, although no flat run
+of it has finished. The update pipelines of its eight engines hold 896
+multiply cells, and each engine's preparation reads the 6,144-bit scattering
+table through a variable index, which adds about 147,000 bits of
+multiplexers over the eight engines.
+
 Kalman arithmetic
 -----------------
 
