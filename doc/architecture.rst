@@ -439,9 +439,9 @@ The block is built from standard cells except for the geometry table and the
 stub buffer, which sit on SRAM macros. We take the cell counts from
 ``make synth SYNTH_TOP=<unit>`` and split them by structure with a coarse
 Yosys pass over the unit (after ``proc``, ``wreduce`` and ``alumacc``), whose
-``stat -width`` counts word-level cells in bits per module. The three largest
-units measured so far are the Hough transform, the stub collector and the r-z
-filter, each with 410,000 to 470,000 cells.
+``stat -width`` counts word-level cells in bits per module. Of the units
+synthesized whole, the three largest are the Hough transform, the stub
+collector and the r-z filter, each with 410,000 to 470,000 cells.
 
 - In ``mtf_ht`` the array dominates, with 67,000 of the unit's 80,000 flop
   bits (the 49 kbit of lane masks and the wave stage registers). Around them
@@ -460,11 +460,13 @@ filter, each with 410,000 to 470,000 cells.
   33,000 flop bits are the lists that travel with the candidate through 10
   stages and the seed stage registers.
 
-We expect the Kalman fit to be larger than all three, although no flat run
-of it has finished. The update pipelines of its eight engines hold 896
-multiply cells, and each engine's preparation reads the 6,144-bit scattering
-table through a variable index, which adds about 147,000 bits of
-multiplexers over the eight engines.
+The Kalman fit is larger than all three. One engine alone
+(``make build/synth/mtf_kf_engine/netlist.v``) has 408,192 cells, 23,630
+flops and 4.69 mm² of cell area, so the eight engines come to about 3.3
+million cells. The update pipelines of the eight engines hold 896 multiply
+cells, and each engine's preparation reads the 6,144-bit scattering table
+through a variable index, which adds about 147,000 bits of multiplexers over
+the eight engines.
 
 Kalman arithmetic
 -----------------

@@ -41,13 +41,13 @@ if [ -z "$parts" ]; then
     fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
 else
-  # Glue logic with the units as black boxes, then the unit netlists joined
+  # Glue logic with the parts as black boxes, then the part netlists joined
   # to it and linked as one design.
-  parts=()
-  for part_name in $parts; do
-    part=${SYNTH_BUILD:-build/synth}/$part_name/netlist.v
-    [ -f "$part" ] || fail "no netlist of $part_name"
-    parts+=("$root/$part")
+  netlists=()
+  for part in $parts; do
+    part_netlist=${SYNTH_BUILD:-build/synth}/$part/netlist.v
+    [ -f "$part_netlist" ] || fail "no netlist of $part"
+    netlists+=("$root/$part_netlist")
   done
   flow_work=$glue
   mkdir -p "$glue"
@@ -56,12 +56,12 @@ else
     > "$work/glue.log" 2>&1; then
     fail "glue synthesis, see $work/glue.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/glue.log")"
   fi
-  # The black-box instances carry the units' parameters, which the unit
+  # The black-box instances carry the parts' parameters, which the part
   # netlists no longer have, so they are dropped before the link.
   perl -0pe 's/^(  mtf_\w+) #\(\n.*?^  \) /$1 /gms' \
     "$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" > "$work/glue.v"
   flow_work=$work
-  if ! orfs synth SYNTH_NETLIST_FILES="$root/$work/glue.v ${parts[*]}" \
+  if ! orfs synth SYNTH_NETLIST_FILES="$root/$work/glue.v ${netlists[*]}" \
     > "$work/synth.log" 2>&1; then
     fail "netlist link, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
