@@ -441,7 +441,8 @@ stub buffer, which sit on SRAM macros. We take the cell counts from
 Yosys pass over the unit (after ``proc``, ``wreduce`` and ``alumacc``), whose
 ``stat -width`` counts word-level cells in bits per module. Of the units
 synthesized whole, the three largest are the Hough transform, the stub
-collector and the r-z filter, each with 410,000 to 470,000 cells.
+collector and the r-z filter, each with 410,000 to 470,000 cells as
+synthesized.
 
 - In ``mtf_ht`` the array dominates, with 67,000 of the unit's 80,000 flop
   bits (the 49 kbit of lane masks and the wave stage registers). Around them
@@ -461,12 +462,13 @@ collector and the r-z filter, each with 410,000 to 470,000 cells.
   stages and the seed stage registers.
 
 The Kalman fit is larger than all three. One engine alone
-(``make build/synth/mtf_kf_engine/netlist.v``) has 408,192 cells, 23,630
-flops and 4.69 mm² of cell area, so the eight engines come to about 3.3
-million cells. The update pipelines of the eight engines hold 896 multiply
-cells, and each engine's preparation reads the 6,144-bit scattering table
-through a variable index, which adds about 147,000 bits of multiplexers over
-the eight engines.
+(``make build/synth/mtf_kf_engine/netlist.v``) has 23,630 flops and, once the
+timing step has replaced the buffers of synthesis by its own repair, 216,649
+cells and 3.42 mm² of cell area (408,192 cells as synthesized). The eight
+engines therefore come to about 1.7 million cells and 27 mm². Their update
+pipelines hold 896 multiply cells, and each engine's preparation reads the
+6,144-bit scattering table through a variable index, which adds about
+147,000 bits of multiplexers over the eight engines.
 
 Kalman arithmetic
 -----------------
