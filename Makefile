@@ -178,6 +178,23 @@ SYNTH_CORES ?= 3
 synth:
 	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
+# PNR
+# The OpenROAD flow takes PNR_TOP at the small size (MTF_SMALL) through
+# placement and routing with the same config.mk and constraint.sdc as synth,
+# at the slow and fast corners. syn/check_layout.py then reads the reports and
+# passes when every net is routed, the router leaves no DRC violation and no
+# setup or hold slack is negative at either corner. It builds in
+# $(PNR_BUILD)/<top>/ and is not part of CI.
+PNR_TOP ?= mtf_top
+PNR_LIST ?= rtl/mtf_top.f
+PNR_SIZE ?= small
+PNR_BUILD ?= build/pnr
+PNR_CORES ?= 4
+
+.PHONY: pnr
+pnr:
+	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) syn/pnr.sh $(PNR_TOP) $(PNR_LIST) $(PNR_SIZE)
+
 # FORMAL
 # Each formal/<proof>.sby runs from the repository root into
 # build/formal/<proof>/ (build/formal/<proof>_<task>/ for a file with tasks).

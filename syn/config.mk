@@ -44,3 +44,21 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(MTF_MACROS),$(MTF_SRAM_DIR)/lib/$
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(MTF_MACROS),$(MTF_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(MTF_MACROS),$(MTF_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# PLACE AND ROUTE
+# MTF_SIZE=small builds the formal configuration (MTF_SMALL in mtf_defs.vh).
+ifeq ($(MTF_SIZE),small)
+export VERILOG_DEFINES += -DMTF_SMALL
+endif
+
+# The power ring on TopMetal1 and TopMetal2 needs 20 um between die and core.
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN = 20
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(MTF_ROOT)/syn/pdn.tcl
+
+# Decap cells break the metal 1 spacing rule of the kit's DRC deck.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
