@@ -179,21 +179,52 @@ synth:
 	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
 # PNR
-# The OpenROAD flow takes PNR_TOP at the small size (MTF_SMALL) through
-# placement and routing with the same config.mk and constraint.sdc as synth,
-# at the slow and fast corners. syn/check_layout.py then reads the reports and
-# passes when every net is routed, the router leaves no DRC violation and no
-# setup or hold slack is negative at either corner. It builds in
-# $(PNR_BUILD)/<top>/ and is not part of CI.
-PNR_TOP ?= mtf_top
+# The OpenROAD flow lays out each unit of PNR_UNITS at the small size
+# (MTF_SMALL) with the same config.mk and constraint.sdc as synth, at the slow
+# and fast corners. syn/check_layout.py then reads the reports and passes a
+# unit when every net is routed, the router leaves no DRC violation and no
+# setup or hold slack is negative at either corner. Each unit builds in
+# $(PNR_BUILD)/<unit>/. Not part of CI.
+PNR_UNITS ?= mtf_stub_fmt mtf_link_rx mtf_stub_buf mtf_ht mtf_stub_collect mtf_rz_filter \
+  mtf_kf mtf_track_sel mtf_out mtf_regs
 PNR_LIST ?= rtl/mtf_top.f
 PNR_SIZE ?= small
 PNR_BUILD ?= build/pnr
 PNR_CORES ?= 4
 
 .PHONY: pnr
-pnr:
-	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) syn/pnr.sh $(PNR_TOP) $(PNR_LIST) $(PNR_SIZE)
+pnr: $(addprefix pnr/,$(PNR_UNITS))
+
+pnr/%:
+	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
+
+# GATE
+# Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:
+# the routed one of make pnr when it exists, otherwise the flow's synthesized
+# one, which is built first. Each GATE_BENCHES.<top> entry is a bench module in
+# dv/gate/ and must print a PASS line. Not part of CI.
+GATE_TOP ?= mtf_top
+GATE_LIST ?= rtl/mtf_top.f
+GATE_BUILD ?= build/gate
+GATE_BENCHES.mtf_top := tb_gate
+GATE_BENCHES.mtf_stub_fmt := tb_gate_stub_fmt
+gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
+gate_synth = $(GATE_BUILD)/synth/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/1_2_yosys.v
+GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(gate_synth))
+
+.PHONY: gate gate-none
+gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
+
+$(gate_synth):
+	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(GATE_BUILD)/synth PNR_STAGE=synth \
+	  syn/pnr.sh $(GATE_TOP) $(GATE_LIST) small
+
+gate/%: $(GATE_NETLIST)
+	@mkdir -p $(GATE_BUILD)/$(GATE_TOP); echo "  netlist $(GATE_NETLIST)"; \
+	$(call run_bench,gate/$*,$(GATE_BUILD)/$(GATE_TOP)/$*.log,dv/gate/run.sh $* $(GATE_NETLIST) $(GATE_BUILD)/$(GATE_TOP))
+
+gate-none:
+	@echo "FAIL gate (no bench for $(GATE_TOP) in GATE_BENCHES)"; exit 1
 
 # FORMAL
 # Each formal/<proof>.sby runs from the repository root into

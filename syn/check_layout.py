@@ -9,6 +9,8 @@ SECTIONS = {
     "die": re.compile(rf"die: {NUMBER} x {NUMBER} um, core {NUMBER} x {NUMBER} um$"),
     "utilization": re.compile(rf"utilization: {NUMBER} %$"),
     "routing": re.compile(r"routing: (\d+) nets, (\d+) without wires$"),
+    "power VDD": re.compile(r"power VDD: (connected|disconnected)$"),
+    "power VSS": re.compile(r"power VSS: (connected|disconnected)$"),
     "setup slow": re.compile(rf"setup slow: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
     "hold slow": re.compile(rf"hold slow: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
     "setup fast": re.compile(rf"setup fast: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
@@ -108,6 +110,9 @@ def main():
 
     verdict(opens == 0, "routed", f"{opens} of {nets} nets without wires")
     verdict(drc == 0, "drc", f"{drc} router violations")
+    for net in ("VDD", "VSS"):
+        state = layout[f"power {net}"][0]
+        verdict(state == "connected", f"grid-{net}", f"power grid {state}")
     for check in ("setup slow", "hold slow", "setup fast", "hold fast"):
         slack, start, end = layout[check]
         verdict(float(slack) >= 0, check.replace(" ", "-"), f"worst slack {slack} ns, {start} -> {end}")

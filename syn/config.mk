@@ -57,6 +57,7 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
+export MACRO_PLACEMENT_TCL = $(MTF_ROOT)/syn/macros.tcl
 export PDN_TCL = $(MTF_ROOT)/syn/pdn.tcl
 
 # Decap cells break the metal 1 spacing rule of the kit's DRC deck.

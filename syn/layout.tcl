@@ -65,6 +65,14 @@ foreach net [$block getNets] {
 }
 puts "LAYOUT routing: $net_count nets, $open_count without wires"
 
+# POWER GRID
+# Every instance, the SRAM macros with their array supply among them, must
+# reach the grid.
+foreach net {VDD VSS} {
+  set connected [check_power_grid -net $net -error_file $::env(REPORTS_DIR)/grid_$net.rpt]
+  puts "LAYOUT power $net: [expr {$connected ? {connected} : {disconnected}}]"
+}
+
 # TIMING
 # Setup and hold at each corner, with the extracted parasitics and the
 # propagated clock tree.
