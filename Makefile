@@ -206,7 +206,10 @@ pnr/%:
 GATE_TOP ?= mtf_top
 GATE_LIST ?= rtl/mtf_top.f
 GATE_BUILD ?= build/gate
-GATE_BENCHES.mtf_top := tb_gate
+GATE_CASE ?= small_full_load
+GATE_LANES := 2
+GATE_BENCHES.mtf_top := tb_gate tb_gate_case
+GATE_ARGS.tb_gate_case = +vectors=$(GATE_BUILD)/cases/$(GATE_CASE)/bench
 GATE_BENCHES.mtf_stub_fmt := tb_gate_stub_fmt
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
 gate_synth = $(GATE_BUILD)/synth/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/1_2_yosys.v
@@ -219,9 +222,20 @@ $(gate_synth):
 	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(GATE_BUILD)/synth PNR_STAGE=synth \
 	  syn/pnr.sh $(GATE_TOP) $(GATE_LIST) small
 
+# The case's stimulus and the model's expected beats, at the small size,
+# turned into the bench's lane schedule.
+$(GATE_BUILD)/cases/%/bench.beats: dv/tests/cases/%.sh $(CASE_INPUTS) dv/gate/vectors.py
+	@mkdir -p $(@D); bash $< $(@D) > $(@D)/case.log 2>&1 && \
+	$(PYTHON) dv/gate/vectors.py $(@D)/stim.hex $(@D)/stim.exp --lanes $(GATE_LANES) \
+	  --out $(@D)/bench >> $(@D)/case.log 2>&1 || \
+	{ echo "FAIL gate case $* (stimulus, see $(@D)/case.log)"; rm -f $@; exit 1; }
+
+gate/tb_gate_case: $(GATE_BUILD)/cases/$(GATE_CASE)/bench.beats
+gate/%: RUN_TIMEOUT := 3600
+
 gate/%: $(GATE_NETLIST)
 	@mkdir -p $(GATE_BUILD)/$(GATE_TOP); echo "  netlist $(GATE_NETLIST)"; \
-	$(call run_bench,gate/$*,$(GATE_BUILD)/$(GATE_TOP)/$*.log,dv/gate/run.sh $* $(GATE_NETLIST) $(GATE_BUILD)/$(GATE_TOP))
+	$(call run_bench,gate/$*,$(GATE_BUILD)/$(GATE_TOP)/$*.log,dv/gate/run.sh $* $(GATE_NETLIST) $(GATE_BUILD)/$(GATE_TOP) $(GATE_ARGS.$*))
 
 gate-none:
 	@echo "FAIL gate (no bench for $(GATE_TOP) in GATE_BENCHES)"; exit 1

@@ -5,7 +5,18 @@
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set core [$block getCoreArea]
-set channel 30.0
+set channel [expr {30 * $dbu}]
+
+# The pins are 0.26 um squares on a pitch that does not follow the Metal2
+# tracks, so each macro is set 0.35 um above a Metal3 track (0.48 um pitch)
+# to run a horizontal track through every pin. Off the grid the router
+# reports pins it cannot reach.
+set track_pitch [expr {round(0.48 * $dbu)}]
+set track_offset [expr {round(0.35 * $dbu)}]
+
+proc snap_up {value pitch offset} {
+  expr {(($value - $offset + $pitch - 1) / $pitch) * $pitch + $offset}
+}
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -14,10 +25,12 @@ foreach inst [$block getInsts] {
   }
 }
 
-set x [expr {double([$core xMin]) / $dbu + 10.0}]
-set y [expr {double([$core yMin]) / $dbu + $channel}]
+set x [expr {[$core xMin] + 10 * $dbu}]
+set y [expr {[$core yMin] + $channel}]
 foreach entry [lsort -index 0 $macros] {
   lassign $entry name inst
-  place_macro -macro_name $name -location [list $x $y] -orientation R0
-  set y [expr {$y + double([[$inst getMaster] getHeight]) / $dbu + $channel}]
+  set y [snap_up $y $track_pitch $track_offset]
+  place_macro -macro_name $name -location [list [expr {double($x) / $dbu}] \
+    [expr {double($y) / $dbu}]] -orientation R0
+  set y [expr {$y + [[$inst getMaster] getHeight] + $channel}]
 }
