@@ -131,12 +131,24 @@ module mtf_kf_chk (
       (n_start != 0) |-> (seq_known0 && ((n_start == 1) || seq_known1)));
 
   // CALENDAR
+  // A single pair opens every N_ROUND cycles, one cycle later in the second
+  // half of the period.
+  int unsigned position;
+  always_ff @(posedge clk) begin
+    if (!rst_n) position <= 0;
+    else position <= (position + 1) % RETIRE;
+  end
+
+  logic spread_open;
+  assign spread_open = (position % N_ROUND) == ((position / N_ROUND >= KF_RING / 2) ? 1 : 0);
+
   a_start_pair :
   assert property (@(posedge clk) disable iff (!rst_n) st_valid_reg[1] |-> st_valid_reg[0]);
   a_start_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (st_valid_reg != 0) |-> (int'(cal_phase_reg) < CAL_OPEN) && (cal_pair_now == st_pair_reg) &&
-      (int'(st_pair_reg) < N_ENGINE_PAIR));
+      (st_valid_reg != 0) |-> ((N_ENGINE_PAIR == 1) ? spread_open && (st_pair_reg == 0) :
+      (int'(cal_phase_reg) < CAL_OPEN) && (cal_pair_now == st_pair_reg) &&
+      (int'(st_pair_reg) < N_ENGINE_PAIR)));
 
   // RETIRE EXACTLY ONCE, IN START ORDER
   // Every start retires RETIRE cycles later on the same result lane with
@@ -263,6 +275,10 @@ module mtf_kf_engine_chk (
     ring_slot,
     start,
     busy_reg,
+    upd_valid,
+    upd_hit,
+    out_valid,
+    out_hit,
     res_valid
 );
 
@@ -277,11 +293,20 @@ module mtf_kf_engine_chk (
   input logic [RING_W-1:0] ring_slot;
   input logic start;
   input logic [KF_RING-1:0] busy_reg;
+  input logic upd_valid;
+  input logic upd_hit;
+  input logic out_valid;
+  input logic out_hit;
   input logic res_valid;
 
   // CALENDAR SLOT FREE WHEN STARTED
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_reg[ring_slot]);
+
+  // UPDATE OUTPUT MATCHES THE RING SCHEDULE
+  a_update_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid == upd_valid) && (out_hit == upd_hit));
 
   // RESULT A FIXED TIME AFTER ITS START
   logic start_hist[RETIRE];
@@ -308,5 +333,9 @@ bind mtf_kf_engine mtf_kf_engine_chk u_mtf_kf_engine_chk (
     .ring_slot(ring_slot),
     .start    (start),
     .busy_reg (busy_reg),
+    .upd_valid(upd_valid),
+    .upd_hit  (upd_hit),
+    .out_valid(out_valid),
+    .out_hit  (out_hit),
     .res_valid(res_valid)
 );
