@@ -27,9 +27,16 @@ orfs() {
 command -v python3 > /dev/null || fail "python3 missing"
 
 # FLOW
+# PNR_STAGE=synth stops after synthesis, for the gate-level test.
 mkdir -p "$work"
 start=$(date +%s)
 orfs clean_all > /dev/null 2>&1
+if [ "${PNR_STAGE:-}" = synth ]; then
+  orfs synth > "$work/flow.log" 2>&1 || fail "synthesis, see $work/flow.log" \
+    "$(grep -m 5 -E 'ERROR|Error|error:' "$work/flow.log")"
+  echo "  synthesis time $(( ($(date +%s) - start) / 60 )) min"
+  exit 0
+fi
 if ! orfs finish > "$work/flow.log" 2>&1; then
   fail "flow, see $work/flow.log" "$(grep -m 5 -E '\[ERROR|^Error|error:' "$work/flow.log")"
 fi
