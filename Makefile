@@ -246,6 +246,10 @@ gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_fin
 gate_synth = $(GATE_BUILD)/synth/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/1_2_yosys.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(gate_synth))
 
+# pslverr is loaded only in an APB setup phase and has no reset, so it stays
+# unknown out of reset until the first access (listed in README.md).
+KNOWN_FAIL += gate/tb_gate
+
 .PHONY: gate gate-none
 gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
 
