@@ -279,8 +279,8 @@ gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_fin
 gate_synth = $(GATE_BUILD)/synth/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/1_2_yosys.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(gate_synth))
 
-# pslverr is loaded only in an APB setup phase and has no reset, so it stays
-# unknown out of reset until the first access (listed in README.md).
+# The bench of the whole top has not run on a netlist yet (listed in
+# README.md).
 KNOWN_FAIL += gate/tb_gate
 
 .PHONY: gate gate-none

@@ -162,11 +162,21 @@ module mtf_track_sel (
   wire release_real = trk_release && send_real;
   wire [SET_W-1:0] send_set = sendq_set_reg[sendq_head];
 
+  // Release decoded per set, so that the unknown set number of a queue entry
+  // never written cannot reach the busy flags in a simulation from X
+  wire [N_SET-1:0] release_mask;
+  genvar gr;
+  generate
+    for (gr = 0; gr < N_SET; gr = gr + 1) begin : g_release
+      assign release_mask[gr] = release_real && send_set == gr;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
       set_busy_reg <= {N_SET{1'b0}};
     end else begin
-      set_busy_reg <= (set_busy_reg & ~({{(N_SET - 1) {1'b0}}, release_real} << send_set)) |
+      set_busy_reg <= (set_busy_reg & ~release_mask) |
           ({{(N_SET - 1) {1'b0}}, claim_ev} << ev_set) |
           ({{(N_SET - 1) {1'b0}}, claim_next} << next_set);
     end
