@@ -11,3 +11,5 @@ dv/checkers/mtf_link_rx_chk.sv
 dv/checkers/mtf_stub_fmt_chk.sv
 dv/checkers/mtf_stub_buf_chk.sv
 dv/checkers/mtf_formal_props.sv
+dv/checkers/mtf_cover_chk.sv
+dv/checkers/mtf_link_cover_chk.sv
