@@ -29,6 +29,8 @@ TOP_CASES += reset_apb
 TOP_CASES += apb_regs
 TOP_CASES += apb_back_to_back
 TOP_CASES += long_stall
+TOP_CASES += lane_errors
+TOP_CASES += reset_both
 
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk

@@ -16,7 +16,8 @@ module tb_top;
   typedef enum int {
     RESET_DATAPATH,
     RESET_MID_FRAME,
-    RESET_REGISTERS
+    RESET_REGISTERS,
+    RESET_BOTH
   } reset_kind_e;
 
   // CLOCK
@@ -522,6 +523,9 @@ module tb_top;
         require(count != 0, "mismatch a middle lane");
       end
       "crc_error": require(count_status(frames, LSTAT_CRC) != 0, "give a CRC error");
+      "lane_errors":
+      for (int code = LSTAT_MISSING; code <= LSTAT_TRUNCATED; code++)
+        require(count_status(frames, code) != 0, $sformatf("give lane status %0d", code));
       "missing_lane_phase":
       require(count_status(frames, LSTAT_MISSING) != 0 && frames.size() > 2, "miss a lane");
       "cand_cap": begin
@@ -698,26 +702,27 @@ module tb_top;
 
     // Reset pulse
     low_edge = cycle;
-    if (kind == RESET_REGISTERS) presetn = 1'b0;
-    else rst_n = 1'b0;
+    if (kind == RESET_REGISTERS || kind == RESET_BOTH) presetn = 1'b0;
+    if (kind != RESET_REGISTERS) rst_n = 1'b0;
     lane_flush = '{default: 1'b1};
-    note($sformatf("%s low from cycle %0d", choose(kind == RESET_REGISTERS, "presetn", "rst_n"),
-                   low_edge));
+    note($sformatf("%s low from cycle %0d", kind == RESET_BOTH ? "rst_n and presetn" :
+                   choose(kind == RESET_REGISTERS, "presetn", "rst_n"), low_edge));
     wait_until(low_edge + RESET_SYNC_CYCLES);
     drain_logs();
-    sb.datapath_reset(low_edge, 1'b0);
+    sb.datapath_reset(low_edge, kind == RESET_BOTH);
     sb.start_phase(post_frames);
-    if (kind == RESET_REGISTERS) begin
+    if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
       sb.register_reset();
       timer.enabled = 1'b0;
       forget_registers();
     end
     release_edge = low_edge + RESET_CYCLES;
 
-    if (kind == RESET_REGISTERS) begin
+    if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
       // APB transfer whose setup phase is in the first cycle with presetn high
       wait_until(release_edge);
       presetn = 1'b1;
+      rst_n = 1'b1;
       sink_hold = 1'b0;
       apb.allow_wait = 1'b1;
       apb.read(REG_ID, data);
@@ -930,7 +935,8 @@ module tb_top;
         "qpt_edges",
         "missing_lane_phase",
         "late_lane_50",
-        "long_stall"
+        "long_stall",
+        "lane_errors"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -959,7 +965,8 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 200000;
     if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
         && case_name != "reset_dp"
-        && case_name != "reset_mid_frame" && case_name != "reset_apb") begin
+        && case_name != "reset_mid_frame" && case_name != "reset_apb"
+        && case_name != "reset_both") begin
       error($sformatf("unknown case %s", case_name));
       return;
     end
@@ -976,6 +983,7 @@ module tb_top;
     else if (case_name == "reset_dp") run_reset(RESET_DATAPATH);
     else if (case_name == "reset_mid_frame") run_reset(RESET_MID_FRAME);
     else if (case_name == "reset_apb") run_reset(RESET_REGISTERS);
+    else if (case_name == "reset_both") run_reset(RESET_BOTH);
     else run_stim_case();
   endtask
 
