@@ -117,6 +117,8 @@ package tb_pkg;
   // Register map of the interface specification, written here independently
   // of the register file.
   function automatic reg_info_t reg_info(int unsigned addr);
+    // Kept out of line, since inlining its many calls makes the bench's C++ slow to compile.
+    /* verilator no_inline_task */
     reg_info_t info;
     int unsigned offset;
     info.access = ACCESS_NONE;
@@ -298,6 +300,7 @@ package tb_pkg;
   endfunction
 
   function automatic string counter_name(int unsigned addr);
+    /* verilator no_inline_task */
     case (addr)
       REG_EVENT_CNT: return "EVENT_CNT";
       REG_TRACK_CNT: return "TRACK_CNT";
@@ -314,6 +317,7 @@ package tb_pkg;
 
   // A write that the slave must refuse with pslverr.
   function automatic bit write_refused(int unsigned addr, logic [31:0] data, logic [3:0] strobe);
+    /* verilator no_inline_task */
     reg_info_t info = reg_info(addr);
     longint unsigned value;
     if (info.access == ACCESS_NONE || info.access == ACCESS_RO) return 1'b1;
@@ -410,6 +414,7 @@ package tb_pkg;
   endfunction
 
   function automatic bit parse_hex(string text, output logic [OUT_DATA_W-1:0] value);
+    /* verilator no_inline_task */
     byte ch;
     logic [3:0] nibble;
     value = '0;
