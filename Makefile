@@ -13,8 +13,8 @@ RUN_TIMEOUT ?= 300
 export TMPDIR := /tmp
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: all lint test elab clean top-build model-none top-none lint-none
-all: lint test elab
+.PHONY: all lint test elab coverage clean top-build model-none top-none lint-none
+all: lint test elab coverage
 
 # Known issues: failing checks listed in README.md. They still run and print
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
@@ -84,7 +84,8 @@ lint-none:
 # its rule exists and the case names it ("top/<case>: <file>").
 # "make test CASE=<case> [STIM=<file>]" runs that one case alone.
 # Benches run from the repository root, start with random flop values and end
-# by printing a line that starts with PASS or FAIL.
+# by printing a line that starts with PASS or FAIL. Every bench is built with
+# coverage (see COVERAGE), so each run leaves build/cov/<check>.dat.
 UNIT_TESTS :=
 UNIT_TESTS += kf
 UNIT_TESTS += ht
@@ -92,9 +93,18 @@ UNIT_TESTS += ht
 TOP_CASES :=
 include dv/cases.mk
 
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-  --build-jobs $(VERILATOR_JOBS) -Irtl syn/lint.vlt
-SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# The C++ of the benches is compiled file by file through ccache, the
+# evaluation code at -O1 and the rest without optimization. At -O0 throughout
+# the top bench builds in a third of the CPU time, but full_rate runs over six
+# times longer. The cache is in build/ unless CCACHE_DIR is set, so a run with an
+# empty HOME can use it.
+SIM_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
+  --build-jobs $(VERILATOR_JOBS) -Irtl syn/lint.vlt $(COV_FLAGS) \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$(COV_DIR)/$@.dat
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 MODEL_TESTS := $(sort $(basename $(notdir $(wildcard model/tests/test_*.py))))
 MODEL_CHECKS := $(or $(addprefix model/,$(MODEL_TESTS)),model-none)
@@ -122,7 +132,7 @@ model-none:
 	@echo "FAIL model (no model/tests/test_*.py)"; exit 1
 
 unit/%:
-	@dir=build/unit/$*; mkdir -p $$dir; \
+	@dir=build/unit/$*; mkdir -p $$dir $(COV_DIR)/unit; rm -f $(COV_DIR)/$@.dat; \
 	if [ ! -f dv/unit/$*/$*.f ]; then echo "FAIL unit/$* (dv/unit/$*/$*.f missing)"; exit 1; fi; \
 	if ! $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module tb_$* -o Vtb_$* \
 	  -f dv/unit/$*/$*.f > $$dir/build.log 2>&1; then \
@@ -130,7 +140,7 @@ unit/%:
 	$(call run_bench,unit/$*,$$dir/run.log,$$dir/obj/Vtb_$* $(SIM_ARGS))
 
 top-build:
-	@mkdir -p build/top; rm -f build/top/build.ok; \
+	@mkdir -p build/top $(COV_DIR)/top; rm -f build/top/build.ok; \
 	if [ -f dv/tb/tb_top.f ]; then \
 	  if $(VERILATOR) $(SIM_FLAGS) -Idv/tb -Mdir build/top/obj --top-module tb_top -o Vtb_top \
 	    -f dv/tb/tb_top.f > build/top/build.log 2>&1; then touch build/top/build.ok; \
@@ -140,13 +150,54 @@ top-build:
 top/%: top-build
 	@if [ ! -f dv/tb/tb_top.f ]; then echo "FAIL top/$* (dv/tb/tb_top.f missing)"; exit 1; fi; \
 	if [ ! -f build/top/build.ok ]; then echo "FAIL top/$* (tb_top build failed)"; exit 1; fi; \
-	stim='$(call case_stim,$*)'; \
+	stim='$(call case_stim,$*)'; rm -f $(COV_DIR)/$@.dat; \
 	if [ -n "$$stim" ] && [ ! -f "$$stim" ]; then echo "FAIL top/$* (stimulus $$stim missing)"; exit 1; fi; \
 	$(call run_bench,top/$*,build/top/$*.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=$* $${stim:++stim=$$stim})
 
 top-none:
 	@if [ -f dv/tb/tb_top.f ]; then echo "FAIL top (TOP_CASES is empty)"; \
 	else echo "FAIL top (dv/tb/tb_top.f missing)"; fi; exit 1
+
+# COVERAGE
+# Line, branch and cover-point coverage of every bench run by "make test":
+# each unit bench and top-level case writes $(COV_DIR)/<check>.dat. The target
+# first reruns every check whose data file is missing or older than its bench
+# or stimulus, then merges the files with verilator_coverage.
+# dv/coverage.py prints the table per design file and every cover point of
+# dv/checkers/, and fails below COV_MIN percent of lines or branches of
+# rtl/*.v, on a cover point never hit, or on a file it cannot parse.
+# Exclusions go in dv/coverage.vlt, each with its reason.
+COV_DIR := build/cov
+COV_MIN ?= 90
+COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+# Known issues: cover points that no test reaches yet, listed in README.md.
+COV_KNOWN_ZERO := c_saturation
+COV_CHECKS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_CASES))
+cov_inputs = $(if $(filter unit/%,$(1)),build/unit/$(notdir $(1))/obj/Vtb_$(notdir $(1)), \
+  build/top/build.ok $(CASE_DIR)/$(notdir $(1))/gen.ok)
+cov_stale = ! [ -f $(COV_DIR)/$(1).dat ] $(foreach input,$(call cov_inputs,$(1)),|| [ $(input) -nt $(COV_DIR)/$(1).dat ])
+
+# COV_RERUN=0 (.ci/run, after "make test") reports the data as it is.
+COV_RERUN ?= 1
+
+.PHONY: coverage coverage-data
+coverage:
+	@stale=; $(foreach check,$(COV_CHECKS),if $(call cov_stale,$(check)); then stale="$$stale $(check)"; fi;) \
+	if [ -n "$$stale" ] && [ "$(COV_RERUN)" != 0 ]; then echo "coverage: running$$stale"; $(MAKE) $$stale; fi; \
+	$(MAKE) coverage-data
+
+coverage-data:
+	@mkdir -p $(COV_DIR); log=$(COV_DIR)/coverage.log; rm -f $(COV_DIR)/merged.dat; \
+	files=; missing=; for check in $(COV_CHECKS); do \
+	  if [ -f $(COV_DIR)/$$check.dat ]; then files="$$files $(COV_DIR)/$$check.dat"; \
+	  else missing="$$missing $$check"; fi; done; \
+	if [ -n "$$missing" ]; then echo "FAIL coverage/data (no data file for$$missing)"; fi; \
+	if ! verilator_coverage --write $(COV_DIR)/merged.dat $$files > $$log 2>&1; then \
+	  echo "FAIL coverage/data (verilator_coverage, see $$log)"; exit 1; fi; \
+	$(PYTHON) dv/coverage.py $(COV_DIR)/merged.dat --waivers dv/coverage.vlt --min $(COV_MIN) \
+	  --known-zero $(COV_KNOWN_ZERO) \
+	  | tee $(COV_DIR)/report.txt; \
+	status=$$?; [ -z "$$missing" ] && [ $$status -eq 0 ]
 
 # ELAB
 # Yosys reads the whole design through read_slang and syn/elab.ys rejects
@@ -216,4 +267,4 @@ accuracy:
 	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
 clean:
-	rm -rf build/lint build/model build/unit build/top build/elab build/ci
+	rm -rf build/lint build/model build/unit build/top build/elab build/ci build/cov
