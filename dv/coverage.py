@@ -65,6 +65,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def cell(hit, total):
+    return f"{hit:>9} /{total:>6}" + (f"{percent(hit, total):>8.1f} %" if total else f"{'-':>10}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dat", help="merged coverage data")
@@ -120,10 +124,8 @@ def main():
         line_total += l_total
         branch_hit += b_hit
         branch_total += b_total
-        print(f"{Path(path).stem:<28}{l_hit:>9} /{l_total:>6}{percent(l_hit, l_total):>8.1f} %"
-              f"{b_hit:>9} /{b_total:>6}{percent(b_hit, b_total):>8.1f} %")
-    print(f"{'total':<28}{line_hit:>9} /{line_total:>6}{percent(line_hit, line_total):>8.1f} %"
-          f"{branch_hit:>9} /{branch_total:>6}{percent(branch_hit, branch_total):>8.1f} %")
+        print(f"{Path(path).stem:<28}{cell(l_hit, l_total)}{cell(b_hit, b_total)}")
+    print(f"{'total':<28}{cell(line_hit, line_total)}{cell(branch_hit, branch_total)}")
 
     if args.waivers:
         print("Exclusions:")
