@@ -202,6 +202,9 @@ alone, preceded by the abort trailer when a frame was open.
   register must then read its reset value. Only the registers are written
   again, so the second stimulus also checks that the geometry and scattering
   tables kept their contents.
+- Both inputs together (``reset_both``): the run after the reset is that of
+  ``presetn`` alone. The frame state of the output port is reset as well, so
+  no abort trailer may follow.
 
 Running
 ~~~~~~~
@@ -332,6 +335,416 @@ against ``mtf_regs`` alone completes such transfers, so the cause is open.
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
      - Passes
+   * - ``lane_errors``
+     - Every lane error once: CRC, event and bunch ID, missing, late, no
+       trailer, overlong, ``tlast`` on the trailer inverted, stub count, lane
+       ID, an invalid beat inside a frame, ``tlast`` on a stub and on a header
+     - Passes
+   * - ``reset_both``
+     - ``rst_n`` and ``presetn`` together in mid-traffic, APB transfer in the
+       first cycle after them, tables kept, no abort trailer
+     - Passes
+
+Coverage
+--------
+
+Every bench is built with Verilator's line, branch and user coverage, so
+each unit bench and top-level case of ``make test`` leaves a coverage data
+file in ``build/cov/``. ``make coverage`` merges them with
+``verilator_coverage`` and ``dv/coverage.py`` reads the merged file. It runs
+a check again first when its data file is missing or older than its bench or
+stimulus (``COV_RERUN=0`` turns that off, as in ``.ci/run``).
+
+We count the points that Verilator places in the design files
+(``rtl/*.v`` and ``rtl/*.vh``):
+
+- A line is a source line of a statement block or branch arm. It is hit when
+  a point that contains it has counted once.
+- A branch is one arm of an ``if`` or of a conditional operator. Case items
+  are blocks, so they count as lines.
+- Clones of a parameterized module add up to one point.
+
+The check fails below 90 % of lines or of branches, when a file with
+procedural code has no points, when a data file is missing or cannot be
+parsed, and when a cover point of ``dv/checkers/`` was never hit.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` after ``.ci/run`` on a clean
+clone, over every check of ``make test``, the unit benches included. In that
+run ``unit/kf`` reached its 300 s time limit on a heavily loaded machine
+(8 s of CPU time in an earlier run), so ``make coverage`` ran it again
+before merging.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Lines
+     - Lines %
+     - Branches
+     - Branches %
+   * - ``mtf_ht``
+     - no procedural code
+     -
+     -
+     -
+   * - ``mtf_ht_array``
+     - 104 of 104
+     - 100.0
+     - 10 of 10
+     - 100.0
+   * - ``mtf_ht_rank``
+     - 186 of 186
+     - 100.0
+     - 40 of 40
+     - 100.0
+   * - ``mtf_ht_readout``
+     - 105 of 105
+     - 100.0
+     - 18 of 18
+     - 100.0
+   * - ``mtf_ht_suppress``
+     - no procedural code
+     -
+     -
+     -
+   * - ``mtf_ht_window``
+     - 70 of 70
+     - 100.0
+     - 11 of 12
+     - 91.7
+   * - ``mtf_kf``
+     - 152 of 152
+     - 100.0
+     - 59 of 60
+     - 98.3
+   * - ``mtf_kf_engine``
+     - 100 of 100
+     - 100.0
+     - 24 of 24
+     - 100.0
+   * - ``mtf_kf_prep``
+     - 40 of 40
+     - 100.0
+     - 12 of 12
+     - 100.0
+   * - ``mtf_kf_recip``
+     - 30 of 30
+     - 100.0
+     - 6 of 6
+     - 100.0
+   * - ``mtf_kf_recip_table``
+     - 259 of 259
+     - 100.0
+     - 0 of 0
+     - -
+   * - ``mtf_kf_update``
+     - 271 of 271
+     - 100.0
+     - 42 of 44
+     - 95.5
+   * - ``mtf_link_lane``
+     - 137 of 137
+     - 100.0
+     - 43 of 46
+     - 93.5
+   * - ``mtf_link_rx``
+     - 127 of 127
+     - 100.0
+     - 40 of 40
+     - 100.0
+   * - ``mtf_out``
+     - 170 of 170
+     - 100.0
+     - 72 of 72
+     - 100.0
+   * - ``mtf_ram_1p``
+     - 5 of 5
+     - 100.0
+     - 4 of 4
+     - 100.0
+   * - ``mtf_ram_1r1w``
+     - 6 of 6
+     - 100.0
+     - 4 of 4
+     - 100.0
+   * - ``mtf_regs``
+     - 133 of 133
+     - 100.0
+     - 36 of 36
+     - 100.0
+   * - ``mtf_regs_stat``
+     - 54 of 54
+     - 100.0
+     - 12 of 12
+     - 100.0
+   * - ``mtf_reset_sync``
+     - 5 of 5
+     - 100.0
+     - 2 of 2
+     - 100.0
+   * - ``mtf_rz_filter``
+     - 103 of 103
+     - 100.0
+     - 12 of 12
+     - 100.0
+   * - ``mtf_rz_seed``
+     - 75 of 75
+     - 100.0
+     - 12 of 12
+     - 100.0
+   * - ``mtf_stub_buf``
+     - 169 of 169
+     - 100.0
+     - 54 of 56
+     - 96.4
+   * - ``mtf_stub_collect``
+     - 82 of 84
+     - 97.6
+     - 22 of 22
+     - 100.0
+   * - ``mtf_stub_collect_cand``
+     - 39 of 39
+     - 100.0
+     - 16 of 16
+     - 100.0
+   * - ``mtf_stub_fmt``
+     - 138 of 138
+     - 100.0
+     - 31 of 32
+     - 96.9
+   * - ``mtf_top``
+     - no procedural code
+     -
+     -
+     -
+   * - ``mtf_track_sel``
+     - 84 of 84
+     - 100.0
+     - 51 of 54
+     - 94.4
+   * - ``mtf_track_sel_cmp``
+     - 78 of 89
+     - 87.6
+     - 39 of 42
+     - 92.9
+   * - ``mtf_track_sel_popcount``
+     - no procedural code
+     -
+     -
+     -
+   * - ``mtf_track_sel_rank``
+     - 23 of 23
+     - 100.0
+     - 8 of 8
+     - 100.0
+   * - Total
+     - 2751 of 2764
+     - 99.5
+     - 680 of 696
+     - 97.7
+
+Every design file with procedural code reaches 90 % of lines and branches
+except ``mtf_track_sel_cmp`` at 87.6 % of lines. These points are not
+reached by any test. Where a reason is given, it comes from reading the RTL,
+and the others have not been analysed:
+
+- ``mtf_track_sel_cmp`` and ``mtf_track_sel`` (11 lines, 6 branches): the
+  paths taken when a fit is written for the next event while the comparison
+  of the current one ends (``write_next0``, ``write_next1``, ``pair_next``,
+  ``to_next``). Not analysed further.
+- ``mtf_kf_update`` (2 branches): two arms of the saturating clamp, which
+  only a saturated value takes. No case saturates the Kalman state (see
+  ``c_saturation`` below).
+- ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
+  stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
+  comes after the trailer deadline. The generator's overlong frame has 33
+  stubs.
+- ``mtf_stub_buf`` (2 branches): the drop and overlap totals of one event
+  saturating at 255. That needs 255 dropped or overlapping stubs in one
+  event.
+- ``mtf_stub_collect`` (2 lines): the list-full statistic saturating.
+- ``mtf_ht_window`` (1 branch), ``mtf_kf`` (1 branch) and ``mtf_stub_fmt``
+  (1 branch, a skipped geometry read): not analysed.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are ``coverage_off`` rules in ``dv/coverage.vlt``, each with its
+reason beside it. The bench, the checkers and the unit benches are left out
+of the figures. The SRAM macro branch of the RAM wrappers
+(``MTF_IHP_MACRO``) is not compiled in simulation, so it has no points and
+is not counted. Three default items of the design are excluded because no
+input can reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines
+     - Reason
+   * - ``mtf_out.v`` 476 to 477
+     - The output state register holds only its three states once out of
+       reset
+   * - ``mtf_regs.v`` 462 to 463
+     - A write to a layer offset without a field ends with ``pslverr``, so
+       ``write_done`` never comes with another field value
+   * - ``mtf_kf_recip_table.vh`` 263
+     - The seed table lists all 256 indices
+
+The rules name line numbers, so ``dv/coverage.py`` fails when a range no
+longer starts on a ``default`` item after an RTL edit.
+
+Cover points
+~~~~~~~~~~~~
+
+The corner cases of the test plan are cover properties in two bound
+checkers, ``mtf_cover_chk`` on ``mtf_top`` and ``mtf_link_cover_chk`` on
+every ``mtf_link_lane``. The counts are those of the merged data, summed
+over the twelve lanes for the lane points. ``c_saturation`` is the cover
+point of ``mtf_kf_cov_chk``. No case saturates the Kalman state, so it is
+listed in ``COV_KNOWN_ZERO`` of the Makefile and prints ``KNOWN-FAIL``. Every
+other point must be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Cover point
+     - Event
+     - Count
+   * - ``c_phi_edge_crossed``
+     - A fitted track with phi0 outside the owned range, so ownership drops it
+     - 39
+   * - ``c_phi_edge_kept``
+     - A track sent with phi0 within one bin of the owned range's edge
+     - 1,264
+   * - ``c_qpt_near_zero``
+     - A track sent with ``|QPT|`` below one column
+     - 1,456
+   * - ``c_qpt_array_edge``
+     - A track sent with ``|QPT|`` in the outer column of the array
+     - 307
+   * - ``c_overlap_stub``
+     - An event stored with a stub from the overlap of two modules
+     - 2,870
+   * - ``c_cand_cap_full``
+     - A candidate set of exactly ``N_CAND`` candidates
+     - 1,000
+   * - ``c_cand_overflow``
+     - A candidate set that overflowed the cap
+     - 1,000
+   * - ``c_lane_missing``
+     - An event closed with a lane ``MISSING``
+     - 31
+   * - ``c_lane_mismatch``
+     - An event closed with a lane ``MISMATCH``
+     - 5
+   * - ``c_lane_crc``
+     - An event closed with a lane ``CRC``
+     - 4
+   * - ``c_lane_protocol``
+     - An event closed with a lane ``PROTOCOL``
+     - 6
+   * - ``c_lane_overlong``
+     - An event closed with a lane ``OVERLONG``
+     - 1
+   * - ``c_lane_truncated``
+     - An event closed with a lane ``TRUNCATED``
+     - 2
+   * - ``c_lane_late``
+     - A late lane frame counted
+     - 26
+   * - ``c_stub_dropped``
+     - A stub dropped on a foreign geometry bank
+     - 153
+   * - ``c_list_full``
+     - A stub list of a layer full, with matches refused
+     - 1
+   * - ``c_track_cap``
+     - More selected tracks than ``N_TRACK``
+     - 38
+   * - ``c_truncated_frame``
+     - A frame truncated under back-pressure
+     - 25
+   * - ``c_record_overflow``
+     - An event dropped with 16 records held
+     - 11
+   * - ``c_relock``
+     - ``CTRL.RELOCK`` while the slot timer is locked
+     - 1
+   * - ``c_reset_datapath``
+     - ``rst_n`` alone falls with events in flight
+     - 2
+   * - ``c_reset_registers``
+     - ``presetn`` alone falls with events in flight
+     - 1
+   * - ``c_reset_both``
+     - Both resets fall together with events in flight
+     - 1
+   * - ``c_reset_open_frame``
+     - ``rst_n`` falls while a frame is open at the receiver
+     - 3
+   * - ``c_abort_trailer``
+     - An abort trailer sent
+     - 3
+   * - ``c_saturation``
+     - A Kalman state saturated (``mtf_kf_cov_chk``)
+     - 0
+   * - ``c_lane_id_bad``
+     - A header with another lane's ID
+     - 1
+   * - ``c_header_tlast``
+     - A header with ``tlast``
+     - 1
+   * - ``c_stub_tlast``
+     - A stub with ``tlast``
+     - 1
+   * - ``c_trailer_no_tlast``
+     - A trailer without ``tlast``
+     - 1
+   * - ``c_count_mismatch``
+     - A trailer whose stub count differs
+     - 1
+   * - ``c_invalid_beat``
+     - A beat of type 00 inside a frame
+     - 1
+   * - ``c_crc_bad``
+     - A trailer whose CRC differs
+     - 4
+   * - ``c_stub_over_limit``
+     - A stub beyond ``N_STUB``
+     - 1
+   * - ``c_header_late``
+     - A header outside its window, or a second one
+     - 26
+   * - ``c_frame_overdue``
+     - A frame still open after its trailer deadline
+     - 1
+   * - ``c_close_ok``
+     - Lane status ``OK`` at close
+     - 34,734
+   * - ``c_close_missing``
+     - Lane status ``MISSING`` at close
+     - 60
+   * - ``c_close_mismatch``
+     - Lane status ``MISMATCH`` at close
+     - 5
+   * - ``c_close_crc``
+     - Lane status ``CRC`` at close
+     - 4
+   * - ``c_close_protocol``
+     - Lane status ``PROTOCOL`` at close
+     - 6
+   * - ``c_close_overlong``
+     - Lane status ``OVERLONG`` at close
+     - 1
+   * - ``c_close_truncated``
+     - Lane status ``TRUNCATED`` at close
+     - 2
 
 Formal
 ------
