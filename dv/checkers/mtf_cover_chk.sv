@@ -42,8 +42,8 @@ module mtf_cover_chk (
 
   // SENT TRACK FIELDS
   wire track_sent = m_axis_tvalid && m_axis_tready && m_axis_tuser == OBEAT_TRACK;
-  int track_qpt;
-  int track_phi0;
+  int  track_qpt;
+  int  track_phi0;
 
   always_comb begin
     track_qpt  = int'(signed'(m_axis_tdata[TRK_QPT_LSB+:TRK_QPT_W]));
@@ -73,7 +73,7 @@ module mtf_cover_chk (
   // EVENTS IN FLIGHT
   // Closed by the lane receiver and neither finished on the port nor dropped.
   // The count restarts with the datapath reset.
-  int in_flight;
+  int  in_flight;
   wire frame_end = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
   always @(posedge clk) begin
