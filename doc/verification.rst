@@ -564,8 +564,8 @@ and the others have not been analysed:
   comes after the trailer deadline. The generator's overlong frame has 33
   stubs.
 - ``mtf_stub_buf`` (2 branches): the drop and overlap totals of one event
-  saturating at 255. That needs 255 dropped or overlapping stubs in one
-  event.
+  saturating at 255. That needs more than 255 dropped or overlapping stubs
+  in one event.
 - ``mtf_stub_collect`` (2 lines): the list-full statistic saturating.
 - ``mtf_ht_window`` (1 branch), ``mtf_kf`` (1 branch) and ``mtf_stub_fmt``
   (1 branch, a skipped geometry read): not analysed.
