@@ -371,11 +371,8 @@ parsed, and when a cover point of ``dv/checkers/`` was never hit.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` after ``.ci/run`` on a clean
-clone, over every check of ``make test``, the unit benches included. In that
-run ``unit/kf`` reached its 300 s time limit on a heavily loaded machine
-(8 s of CPU time in an earlier run), so ``make coverage`` ran it again
-before merging.
+The figures below are from ``make coverage`` in ``.ci/run`` on a clean
+clone, over every check of ``make test``, the unit benches included.
 
 .. list-table::
    :header-rows: 1
