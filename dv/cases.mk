@@ -41,6 +41,8 @@ TOP_CASES += en_traffic
 TOP_CASES += relock_traffic
 TOP_CASES += kf_sat_unselected
 TOP_CASES += overlong_frame
+TOP_CASES += lane_errors
+TOP_CASES += reset_both
 
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
