@@ -1289,7 +1289,7 @@ module tb_top;
         "relock_traffic",
         "kf_sat_unselected",
         "overlong_frame",
-        "small_full_load"
+        "small_full_load",
         "lane_errors"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
