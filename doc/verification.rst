@@ -935,6 +935,19 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        any ``tready`` (``stall``)
      - Not decided (see below)
      - Front end over 30 min, stopped
+   * - ``out_frames``
+     - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
+       proves and by the marker schedule of the cut units between it and the
+       lanes. Headers come in tag order, each tag the previous one plus one
+       plus the header's ``DROPPED``. A frame is a header, its tracks and a
+       trailer with ``tlast``, the trailer carries the header's tag and
+       counts the tracks sent, and frames never interleave. With ``tready``
+       high since reset, every header is on the port in cycle ``S + D_OUT``
+       and not before, and its tracks and trailer follow without a gap.
+     - abc bmc3, bmc, depth 310 with ``tready`` high (``ready``) and depth
+       240 with any ``tready`` (``stall``)
+     - PASS
+     - ``ready`` 8.4 min, ``stall`` 3.2 min, at a load of about 8
 
 The run times were measured with ``make formal/<proof>`` (``-j 2``) on the
 shared 8-core build machine while it ran at a load of 30 to 40, so they are
@@ -942,6 +955,9 @@ upper bounds. On the same machine with little load, before the small
 configuration had two layers, ``stub_buf_banks`` took 14 s and
 ``ht_readout_once`` 3 min, so the table is not the CI figure. ``make formal``
 as a whole does not yet fit the 20-minute limit per proof that CI needs.
+``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
+passed before the whole small top could elaborate. It stays beside
+``event_once`` until that proof is decided.
 
 Depths
 ~~~~~~
