@@ -1,6 +1,8 @@
 // Cover points of the test plan's corner cases, bound into mtf_top.
 
-module mtf_cover_chk (
+module mtf_cover_chk #(
+    parameter int LANES = 12
+) (
     input logic clk,
     input logic rst_n,
     input logic presetn,
@@ -12,11 +14,11 @@ module mtf_cover_chk (
     input logic [1:0] m_axis_tuser,
     input logic frame_open,
     input logic close_valid,
-    input logic [35:0] close_status,
-    input logic [11:0] stat_late,
+    input logic [3*LANES-1:0] close_status,
+    input logic [LANES-1:0] stat_late,
     input logic rec_valid,
     input logic [7:0] rec_n_ovl,
-    input logic [11:0] fs_drop,
+    input logic [LANES-1:0] fs_drop,
     input logic cand_valid,
     input logic [4:0] cand_count,
     input logic cand_ovf,
@@ -156,7 +158,9 @@ module mtf_cover_chk (
 
 endmodule
 
-bind mtf_top mtf_cover_chk u_mtf_cover_chk (
+bind mtf_top mtf_cover_chk #(
+    .LANES(N_LANE)
+) u_mtf_cover_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .presetn             (presetn),
