@@ -441,8 +441,7 @@ model shows what the case is about. These cases and the two control cases
      - Small configuration (``make top_small/small_full_load``): 200 events
        of 3 muons with every lane filled to 4 stubs, in consecutive slots, no
        event dropped, beats and latency against the model at the small size
-     - Passes in ``make top_small/small_full_load``, not yet run by
-       ``.ci/run``
+     - Passes
    * - ``lane_errors``
      - Every lane error once: CRC, event and bunch ID, missing, late, no
        trailer, overlong, ``tlast`` on the trailer inverted, stub count, lane
@@ -451,6 +450,10 @@ model shows what the case is about. These cases and the two control cases
    * - ``reset_both``
      - ``rst_n`` and ``presetn`` together in mid-traffic, APB transfer in the
        first cycle after them, tables kept, no abort trailer
+     - Passes
+   * - ``overlong_frame``
+     - Two lanes send 33 stubs: both lanes are ``OVERLONG`` and the tracks are
+       the model's for the same stimulus with those two frames removed
      - Passes
 
 Coverage
@@ -491,6 +494,11 @@ clone, over every check of ``make test``, the unit benches included.
      - Lines %
      - Branches
      - Branches %
+   * - ``mtf_crc16_64``
+     - 6 of 6
+     - 100.0
+     - 0 of 0
+     - -
    * - ``mtf_ht``
      - no procedural code
      -
@@ -507,7 +515,7 @@ clone, over every check of ``make test``, the unit benches included.
      - 40 of 40
      - 100.0
    * - ``mtf_ht_readout``
-     - 105 of 105
+     - 106 of 106
      - 100.0
      - 18 of 18
      - 100.0
@@ -522,14 +530,14 @@ clone, over every check of ``make test``, the unit benches included.
      - 11 of 12
      - 91.7
    * - ``mtf_kf``
-     - 152 of 152
+     - 160 of 160
      - 100.0
-     - 59 of 60
-     - 98.3
+     - 63 of 64
+     - 98.4
    * - ``mtf_kf_engine``
-     - 100 of 100
+     - 104 of 104
      - 100.0
-     - 24 of 24
+     - 26 of 26
      - 100.0
    * - ``mtf_kf_prep``
      - 40 of 40
@@ -542,15 +550,15 @@ clone, over every check of ``make test``, the unit benches included.
      - 6 of 6
      - 100.0
    * - ``mtf_kf_recip_table``
-     - 259 of 259
+     - 261 of 261
      - 100.0
      - 0 of 0
      - -
    * - ``mtf_kf_update``
      - 271 of 271
      - 100.0
-     - 42 of 44
-     - 95.5
+     - 43 of 44
+     - 97.7
    * - ``mtf_link_lane``
      - 137 of 137
      - 100.0
@@ -567,7 +575,7 @@ clone, over every check of ``make test``, the unit benches included.
      - 72 of 72
      - 100.0
    * - ``mtf_ram_1p``
-     - 5 of 5
+     - 6 of 6
      - 100.0
      - 4 of 4
      - 100.0
@@ -602,10 +610,10 @@ clone, over every check of ``make test``, the unit benches included.
      - 12 of 12
      - 100.0
    * - ``mtf_stub_buf``
-     - 169 of 169
-     - 100.0
-     - 54 of 56
-     - 96.4
+     - 172 of 175
+     - 98.3
+     - 55 of 58
+     - 94.8
    * - ``mtf_stub_collect``
      - 82 of 84
      - 97.6
@@ -647,9 +655,9 @@ clone, over every check of ``make test``, the unit benches included.
      - 8 of 8
      - 100.0
    * - Total
-     - 2751 of 2764
-     - 99.5
-     - 680 of 696
+     - 2,770 of 2,786
+     - 99.4
+     - 688 of 704
      - 97.7
 
 Every design file with procedural code reaches 90 % of lines and branches
@@ -661,16 +669,17 @@ and the others have not been analysed:
   paths taken when a fit is written for the next event while the comparison
   of the current one ends (``write_next0``, ``write_next1``, ``pair_next``,
   ``to_next``). Not analysed further.
-- ``mtf_kf_update`` (2 branches): two arms of the saturating clamp, which
-  only a saturated value takes. No case saturates the Kalman state (see
+- ``mtf_kf_update`` (1 branch): one arm of the saturating clamp, which only
+  a saturated value takes. No case saturates the Kalman state (see
   ``c_saturation`` below).
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
   stubs.
-- ``mtf_stub_buf`` (2 branches): the drop and overlap totals of one event
-  saturating at 255. That needs more than 255 dropped or overlapping stubs
-  in one event.
+- ``mtf_stub_buf`` (3 lines, 3 branches): the drop and overlap totals of
+  one event saturating at 255, which needs more than 255 dropped or
+  overlapping stubs in one event. The third line and branch were not
+  analysed.
 - ``mtf_stub_collect`` (2 lines): the list-full statistic saturating.
 - ``mtf_ht_window`` (1 branch), ``mtf_kf`` (1 branch) and ``mtf_stub_fmt``
   (1 branch, a skipped geometry read): not analysed.
@@ -723,25 +732,25 @@ other point must be hit.
      - Count
    * - ``c_phi_edge_crossed``
      - A fitted track with phi0 outside the owned range, so ownership drops it
-     - 39
+     - 43
    * - ``c_phi_edge_kept``
      - A track sent with phi0 within one bin of the owned range's edge
-     - 1,264
+     - 1,273
    * - ``c_qpt_near_zero``
      - A track sent with ``|QPT|`` below one column
-     - 1,456
+     - 1,470
    * - ``c_qpt_array_edge``
      - A track sent with ``|QPT|`` in the outer column of the array
-     - 307
+     - 325
    * - ``c_overlap_stub``
      - An event stored with a stub from the overlap of two modules
-     - 2,870
+     - 2,943
    * - ``c_cand_cap_full``
      - A candidate set of exactly ``N_CAND`` candidates
-     - 1,000
+     - 2,006
    * - ``c_cand_overflow``
      - A candidate set that overflowed the cap
-     - 1,000
+     - 1,003
    * - ``c_lane_missing``
      - An event closed with a lane ``MISSING``
      - 31
@@ -750,28 +759,28 @@ other point must be hit.
      - 5
    * - ``c_lane_crc``
      - An event closed with a lane ``CRC``
-     - 4
+     - 5
    * - ``c_lane_protocol``
      - An event closed with a lane ``PROTOCOL``
      - 6
    * - ``c_lane_overlong``
      - An event closed with a lane ``OVERLONG``
-     - 1
+     - 3
    * - ``c_lane_truncated``
      - An event closed with a lane ``TRUNCATED``
      - 2
    * - ``c_lane_late``
      - A late lane frame counted
-     - 26
+     - 28
    * - ``c_stub_dropped``
      - A stub dropped on a foreign geometry bank
-     - 153
+     - 74
    * - ``c_list_full``
      - A stub list of a layer full, with matches refused
-     - 1
+     - 5
    * - ``c_track_cap``
      - More selected tracks than ``N_TRACK``
-     - 38
+     - 1,041
    * - ``c_truncated_frame``
      - A frame truncated under back-pressure
      - 25
@@ -780,7 +789,7 @@ other point must be hit.
      - 11
    * - ``c_relock``
      - ``CTRL.RELOCK`` while the slot timer is locked
-     - 1
+     - 4
    * - ``c_reset_datapath``
      - ``rst_n`` alone falls with events in flight
      - 2
@@ -819,19 +828,19 @@ other point must be hit.
      - 1
    * - ``c_crc_bad``
      - A trailer whose CRC differs
-     - 4
+     - 5
    * - ``c_stub_over_limit``
      - A stub beyond ``N_STUB``
-     - 1
+     - 3
    * - ``c_header_late``
      - A header outside its window, or a second one
-     - 26
+     - 50
    * - ``c_frame_overdue``
      - A frame still open after its trailer deadline
      - 1
    * - ``c_close_ok``
      - Lane status ``OK`` at close
-     - 34,734
+     - 47,967
    * - ``c_close_missing``
      - Lane status ``MISSING`` at close
      - 60
@@ -840,13 +849,13 @@ other point must be hit.
      - 5
    * - ``c_close_crc``
      - Lane status ``CRC`` at close
-     - 4
+     - 5
    * - ``c_close_protocol``
      - Lane status ``PROTOCOL`` at close
      - 6
    * - ``c_close_overlong``
      - Lane status ``OVERLONG`` at close
-     - 1
+     - 3
    * - ``c_close_truncated``
      - Lane status ``TRUNCATED`` at close
      - 2

@@ -68,7 +68,10 @@ The test command that CI runs is `.ci/run`. It checks the tools (Verilator
 with `verilator_coverage`, slang, Yosys with `read_slang`, Python 3 with
 NumPy), installs ccache if it can, runs `make lint`, `make test`, `make elab`
 and `make coverage`, and prints `N passed, N failed`. Its last run on a clean
-clone printed @@CI_LINE@@ in @@CI_TIME@@ on 8 cores. Known failures print
+clone printed `69 passed, 0 failed`, with one known failure, in 4.5 minutes on
+8 cores. An earlier run pinned to two cores (`taskset -c 0,1`), which also
+ran the formal proofs and shared the machine with other heavy jobs, took
+45 minutes. The two-core run was not repeated for this tree. Known failures print
 `KNOWN-FAIL` and are listed below.
 
 `make formal` and `make mutants` are not run by `.ci/run`, because each takes
@@ -93,7 +96,7 @@ requirements'.
 | Fit load, 48 fits started in every 36-cycle window | 1,000 events, no fit dropped, worst latency 282 | no drop | `make test CASE=fit_full_load` |
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
-| Line and branch coverage of `rtl/` over `make test` | @@COV@@ | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 99.4 % of lines (2,770 of 2,786), 97.7 % of branches (688 of 704), 42 of 43 cover points hit | at least 90 % each | `make coverage` |
 
 The fit-accuracy and finding rows were measured before this landing. Since
 then the Kalman engines retire from their own schedule and the reciprocal
@@ -203,7 +206,12 @@ its reason. This is not release 1.0.
   M28 (equivalent by reasoning, not by eqy). The rows were drawn from files
   that were never committed, so `dv/mutants/draw.py` on the committed files
   does not give them again.
-@@COV_ISSUES@@
+- The cover point `c_saturation` (a saturated Kalman state) is hit by no
+  test and prints `KNOWN-FAIL` (`COV_KNOWN_ZERO` in the Makefile). One arm of
+  the saturating clamp in `mtf_kf_update` is unreached for the same reason.
+- `mtf_track_sel_cmp` reaches 87.6 % of its lines. No test writes a fit for
+  the next event while the comparison of the current one ends. The other
+  unreached points are listed in `doc/verification.rst`.
 - `LIST_FULL_CNT`, `FIT_DROP_CNT` and `STATUS.KF_SAT` are checked exactly
   only in the eleven cases from `qpt_tie` on, which come with the model's
   counts file. The older cases bound the two counters from below and accept
