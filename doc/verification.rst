@@ -1160,18 +1160,16 @@ equivalent or waived in the table.
 
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
-first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 21 are
+first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
 killed, M01 and M30 are proven equivalent, and M03 and M24 are waived with
-their reasons in the table. Three survive, so ``make mutants`` fails:
+their reasons in the table. M14 is among the killed. It survived its first
+test (``apb_regs``) in the full run and is killed by ``relock_traffic``,
+which was run on it alone afterwards. Two survive, so ``make mutants``
+fails:
 
 - M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows).
   No test drives a Kalman update into that clamp. ``unit/kf`` and eight
   top-level cases were tried.
-- M14 (``mtf_link_rx``, the slot timer stops when the lock is lost with an
-  event in flight). It survives ``apb_regs``, so the ``CTRL.RELOCK`` there
-  does not reach the timer while an event is in flight. A relock written
-  between a window's end and the deadline of that window's event should
-  catch it, but that case was not written.
 - M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0).
   Every count drops by one modulo 8. The count only decides between two
   fits that share stubs, so both counts are at least one, none wraps, and no

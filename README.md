@@ -98,11 +98,10 @@ requirements'.
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Line and branch coverage of `rtl/` over `make test` | 99.4 % of lines (2,770 of 2,786), 97.7 % of branches (688 of 704), 42 of 43 cover points hit | at least 90 % each | `make coverage` |
 
-The fit-accuracy and finding rows were measured before this landing. Since
-then the Kalman engines retire from their own schedule and the reciprocal
-seeds are stored 16 bits wide under a constant top bit, and `unit/kf` and
-every top-level case compare the RTL with the model bit for bit, so the
-figures stand, but the 10,000-muon run was not repeated.
+The two RTL runs above ran the bench binary that `make test` builds, with
+the arguments that its `fit_accuracy` rule passes, and then
+`model/compare.py`. Both were repeated on this tree and gave the same
+figures.
 
 ## Formal proofs
 
@@ -122,11 +121,12 @@ The run times were taken on the shared machine under load.
 ## Mutants
 
 `dv/mutants/table.rst` holds 30 deliberate test bugs, each planted in a copy
-of `rtl/` by `make mutants`. Of the 30 rows, 21 are killed by their test, 2
+of `rtl/` by `make mutants`. Of the 30 rows, 22 are killed by their test, 2
 are proven equivalent with eqy (M01, M30), 2 are waived with their reasons
 (M03, M24), 2 have left the table (M22, whose text is in no committed version
-of its file, and M25, which does not build), and 3 survive (M11, M14, M28).
-The run took 83 minutes on the shared 8-core machine.
+of its file, and M25, which does not build), and 2 survive (M11, M28). The
+full run took 83 minutes on the shared 8-core machine. M14 survived it and
+was then killed by `relock_traffic`, run on that row alone.
 
 ## Synthesis and layout
 
@@ -200,10 +200,9 @@ its reason. This is not release 1.0.
   task of `kf_retire` covers the issue of the first event only (depth 44).
 - `make formal` and `make mutants` are not in CI, because each takes over an
   hour here.
-- `make mutants` fails on three survivors: M11 (no test reaches the overflow
-  clamp of `mtf_kf_update`), M14 (no test in its row writes `CTRL.RELOCK`
-  while an event is in flight, and `relock_traffic` was not tried on it) and
-  M28 (equivalent by reasoning, not by eqy). The rows were drawn from files
+- `make mutants` fails on two survivors: M11 (no test reaches the overflow
+  clamp of `mtf_kf_update`) and M28 (equivalent by reasoning, not by eqy).
+  The final form of the target has not been run end to end. The rows were drawn from files
   that were never committed, so `dv/mutants/draw.py` on the committed files
   does not give them again.
 - The cover point `c_saturation` (a saturated Kalman state) is hit by no
