@@ -1,12 +1,14 @@
 [options]
-mode bmc
-depth 150
+mode prove
+depth 36
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DMTF_SMALL --no-implicit-memories --top ht_readout_once_prop mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v ht_readout_once_prop.sv
+hierarchy -top ht_readout_once_prop
+cutpoint w:u_dut.u_readout.rd_lower w:u_dut.u_readout.rd_upper
 prep -top ht_readout_once_prop
 flatten
 opt -full

@@ -147,4 +147,69 @@ module ht_readout_once_prop (
     end
   end
 
+  // INDUCTION INVARIANTS
+  // Internal state: the event marker of mtf_ht_array, the launch counter
+  // and the readout sequencer of mtf_ht_readout follow the start history.
+  // The script cuts the cell masks between the array and the readout, so
+  // every read returns free masks. A set is built from the reads of its own
+  // event, which lie within the induction depth before the set leaves, so
+  // the data path needs no invariant.
+  localparam integer EVT_AGE = 1;  // start to the array's event marker
+  localparam integer WAIT_FIRST = EVT_AGE + 1;
+  localparam integer LAUNCH_AGE = T_STUB_CLOSE + 1;
+  localparam integer SEQ_FIRST = LAUNCH_AGE + 1;
+  localparam integer SEQ_LAST = T_CAND_READY - 1;
+
+  logic waiting;
+  logic reading;
+
+  always_comb begin
+    waiting = 1'b0;
+    reading = 1'b0;
+    for (int age = WAIT_FIRST; age <= LAUNCH_AGE; age++) waiting = waiting || start_hist_reg[age];
+    for (int age = SEQ_FIRST; age <= SEQ_LAST; age++) reading = reading || start_hist_reg[age];
+  end
+
+  inv_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_array.in_start_reg == start_hist_reg[EVT_AGE] &&
+      (!started_reg || u_dut.u_array.in_tag_reg == start_tag_reg));
+  inv_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_readout.wait_active_reg == waiting);
+  inv_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_readout.seq_active_reg == reading);
+  inv_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_reg ? since_start_reg != '0 : start_hist_reg == '0);
+  inv_latest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(started_reg && since_start_reg <= AGE_W'(T_CAND_READY)) ||
+      (start_hist_reg[since_start_reg] && tag_hist_reg[since_start_reg] == start_tag_reg));
+
+  for (genvar age = 1; age <= T_CAND_READY; age++) begin : g_age
+    inv_since :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !start_hist_reg[age] || (started_reg && since_start_reg <= AGE_W'(age)));
+    for (
+        genvar later = age + 1; later <= T_CAND_READY && later < age + EVENT_PERIOD; later++
+    ) begin : g_apart
+      inv_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(start_hist_reg[age] && start_hist_reg[later]));
+    end
+    if (age >= WAIT_FIRST && age <= LAUNCH_AGE) begin : g_wait
+      inv_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !start_hist_reg[age] || (u_dut.u_readout.wait_count_reg == 6'(age) &&
+                                   u_dut.u_readout.wait_tag_reg == tag_hist_reg[age]));
+    end
+    if (age >= SEQ_FIRST && age <= SEQ_LAST) begin : g_seq
+      inv_seq :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !start_hist_reg[age] || (u_dut.u_readout.seq_step_reg == 6'(age - SEQ_FIRST) &&
+                                   u_dut.u_readout.seq_tag_reg == tag_hist_reg[age]));
+    end
+  end
+
+
 endmodule
