@@ -4,13 +4,11 @@ starts
 retire
 
 [options]
-mode bmc
-schedule: depth 136
-starts: depth 44
-retire: depth 136
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 schedule: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update -G START_CHECKS=0 -G RETIRE_CHECKS=0 --top kf_retire_prop mtf_ram_1r1w.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v kf_retire_prop.sv
