@@ -6,6 +6,7 @@ module kf_retire_prop #(
     parameter bit RETIRE_CHECKS = 1'b1  // tracked start to its result
 ) (
     clk,
+    rst_n,
     s_job_valid,
     s_job_data,
     s_job_tag,
@@ -33,6 +34,7 @@ module kf_retire_prop #(
   localparam integer RANK_BITS = FIT_ID_W - 1;
 
   input logic clk;
+  input logic rst_n;
   input logic [N_COMB-1:0] s_job_valid;
   input logic [N_COMB*JOB_W-1:0] s_job_data;
   input logic [TAG_W-1:0] s_job_tag;
@@ -51,15 +53,14 @@ module kf_retire_prop #(
   input logic pick_start_lane;
 
   // RESET
-  // One reset at power-up. A reset in later cycles would leave the calendar
-  // state free in every frame, which the solver cannot carry to the depth
-  // needed, so resets in traffic are left to the simulation twins.
+  // Reset in the first cycle and free in every later one
   logic init_reg = 1'b1;
-  logic rst_n;
 
   always_ff @(posedge clk) init_reg <= 1'b0;
 
-  assign rst_n = !init_reg;
+  always_comb begin
+    if (init_reg) assume (!rst_n);
+  end
 
   logic [N_COMB-1:0] m_res_valid;
   logic [N_COMB*RES_W-1:0] m_res_data;
