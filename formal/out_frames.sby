@@ -4,7 +4,7 @@ stall
 
 [options]
 mode bmc
-ready: depth 310
+ready: depth 272
 stall: depth 240
 
 [engines]
