@@ -903,31 +903,31 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        counts the stubs of the good lanes.
      - smtbmc yices, prove, k-induction depth 4
      - PASS
-     - 2.2 min
+     - 16 s
    * - ``kf_retire``
      - ``mtf_kf`` with ``mtf_kf_update`` cut. Task ``schedule``: the marker
        leaves ``KEV_DELAY`` cycles after it came, with its tag, every start
        gives exactly one result on its lane 96 cycles later and no result
        comes without a start, and no engine starts a fit in a busy ring
-       slot. Task ``starts``: a job is started at most once and on one lane,
-       no later than ``KEV_DELAY`` cycles after its marker, and a job that is
-       never started has its event's marker carry ``FIT_DROP``. A later job
-       starts after an earlier one, in the same cycle on the higher lane, or
-       after the earlier one was dropped at an earlier deadline. Task
-       ``retire``: the result of a start carries the tag and fit ID of the
-       job started.
-     - abc bmc3, bmc, depth 136 (``schedule``, ``retire``) and 44
-       (``starts``)
+       slot. Task ``starts``: every start carries the tag of an event whose
+       marker came at most ``KEV_DELAY`` cycles before. A job of any event
+       is started at most once and on one lane, and a job that is never
+       started has its event's marker carry ``FIT_DROP``. A later job of the
+       same event starts after an earlier one or in the same cycle on the
+       higher lane. Task ``retire``: the result of a start carries the tag
+       and fit ID of the job started.
+     - smtbmc bitwuzla, prove, k-induction depth 3 (all three tasks)
      - PASS (all three tasks)
-     - ``schedule`` 43 min, ``starts`` 10 min, ``retire`` 6 min
+     - 3.0 min
    * - ``ht_readout_once``
-     - ``mtf_ht``. One candidate set per event at ``S_F + T_CAND_READY``,
-       with the event's tag, in order. The count is at most ``N_CAND`` and
-       overflow comes only with a full set. No cell (column, bin) appears
-       twice in a set.
-     - abc bmc3, bmc, depth 150
+     - ``mtf_ht`` with the cell masks from the array to the readout cut.
+       One candidate set per event at ``S_F + T_CAND_READY``, with the
+       event's tag, in order. The count is at most ``N_CAND`` and overflow
+       comes only with a full set. No cell (column, bin) appears twice in a
+       set.
+     - smtbmc yices, prove, k-induction depth 36
      - PASS
-     - 42 min
+     - 3.4 min
    * - ``event_once``
      - ``mtf_top`` with ``mtf_kf_update`` and the geometry RAM cut, from the
        lane and APB ports to the output port. Headers come in tag order,
@@ -953,17 +953,19 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        counts the tracks sent, and frames never interleave. With ``tready``
        high since reset, every header is on the port in cycle ``S + D_OUT``
        and not before, and its tracks and trailer follow without a gap.
-     - abc bmc3, bmc, depth 310 with ``tready`` high (``ready``) and depth
+     - abc bmc3, bmc, depth 272 with ``tready`` high (``ready``) and depth
        240 with any ``tready`` (``stall``)
      - PASS
-     - ``ready`` 8.4 min, ``stall`` 3.2 min, at a load of about 8
+     - 5.6 min
 
-The run times were measured with ``make formal/<proof>`` (``-j 2``) on the
-shared 8-core build machine while it ran at a load of 30 to 40, so they are
-upper bounds. On the same machine with little load, before the small
-configuration had two layers, ``stub_buf_banks`` took 14 s and
-``ht_readout_once`` 3 min, so the table is not the CI figure. ``make formal``
-as a whole does not yet fit the 20-minute limit per proof that CI needs.
+The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
+the shared 8-core build machine, one proof after the other, while other jobs
+held the load at about 18. A task then gets less than a whole core (the
+``stall`` task of ``out_frames`` used 2.5 minutes of CPU in 4.7 minutes).
+The four unit proofs took 12.3 minutes one after the other. Their CPU times
+are 0.2 minutes for ``stub_buf_banks``, 7.1 for ``kf_retire`` (three
+tasks), 3.6 for ``ht_readout_once`` and 8.2 for ``out_frames`` (two tasks).
+They were not run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
 passed before the whole small top could elaborate. It stays beside
 ``event_once`` until that proof is decided.
@@ -974,22 +976,29 @@ Depths
 A bounded depth must hold a whole event, from its first input to its last
 output, including the reuse of the resource that the proof is about.
 
-- ``ht_readout_once``: the third event, the first to reuse a Hough page, has
-  its candidate set checked by cycle 150.
-- ``kf_retire``: the first marker can come in cycle 1, its jobs follow, the
-  last start is ``KEV_DELAY = T_FIT_DEADLINE - T_JEV = 37`` cycles after the
-  marker and its result 96 cycles later, so every fit of the first event is
-  issued and retired by cycle 135. Depth 136 holds that whole lifetime, and
-  in the ``schedule`` task also the slot reuse by the starts of the second
-  event (its marker is in cycle 37 at the earliest). The ``starts`` task
-  ends at the issue. Its depth of 44 holds the whole issue of the first
-  event (last start in cycle 38, drop check in cycle 39) and the arrival of
-  the second event's jobs, but not their starts: the earliest comes at step
-  44, where the solver slowed to many minutes per step.
+- ``out_frames``: records come on a slot grid from cycle 1, so the second
+  record is in cycle 37 at the earliest. A header leaves ``HEADER_DELAY =
+  D_OUT_F - T_RECORD = 228`` cycles after its record and the trailer at
+  most ``N_TRACK + 1`` cycles later, so the ``ready`` depth of 272 holds the
+  whole frames of the first two events. It was 310 (three events) before,
+  and the steps past 300, where the third header can leave, took about a
+  minute each. The ``stall`` depth of 240 holds the first event's frame
+  when ``tready`` stays high. With stalls it checks the framing of every
+  beat up to that cycle.
 - ``event_once``: the first lane header can come in cycle 8, its slot
   centre is that cycle and the frame header leaves ``SLOT_START + D_OUT =
   283`` cycles later, with at most ``N_TRACK`` tracks and the trailer after
   it. Depth 300 holds the whole frame of the first event.
+
+An induction depth has no such bound. It only needs to reach back to the
+state that the invariants do not give:
+
+- ``kf_retire``: the invariants give every register that the properties
+  depend on, so depth 3 is enough in all three tasks.
+- ``ht_readout_once``: the first read of an event's cell masks is at
+  ``S_F + 38`` and its candidate set leaves at ``S_F + T_CAND_READY``, 34
+  cycles later. Depth 36 holds that whole readout, so the induction step
+  sees every set built from reads inside its own window.
 
 Inputs and cuts
 ~~~~~~~~~~~~~~~
@@ -1028,21 +1037,61 @@ event. These abstractions are used:
 - ``event_once`` also cuts the geometry RAM (``mtf_ram_1p``), so every
   lookup returns a free word. This covers every table content and every
   table write, and removes 256 entries of data from the cone.
+- ``ht_readout_once`` cuts the two buses of cell masks that
+  ``mtf_ht_array`` returns to ``mtf_ht_readout`` (``rd_lower``,
+  ``rd_upper``), so every read gives a free mask for every lane and bin.
+  Every vote pattern of the array is one of these, so the proof holds for
+  any array contents, and the votes and both pages leave the cone. The
+  voting and the page handling of the array are outside this proof. The
+  ``ht`` unit bench checks them against the model.
 - ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
   the window-valid bit and the overlap bit) with the stored one, which keeps
   the other RAM bits out of the proof. The RAM stores every bit alike.
-- ``kf_retire`` and ``event_once`` apply one reset, at power-up. With a
-  reset free in every cycle the calendar state is unknown in every step, and
-  the Kalman run slowed to a minute per step before step 90 and was
-  stopped. Resets in traffic are left to the simulation twins and the reset
-  cases of the testbench.
+- ``event_once`` applies one reset, at power-up. With a reset free in every
+  cycle the calendar state is unknown in every step, and the bounded Kalman
+  run slowed to a minute per step before step 90 and was stopped. Resets in
+  traffic are left to the simulation twins and the reset cases of the
+  testbench. ``kf_retire`` is an induction, where a free reset costs
+  nothing, so like the other unit proofs it resets in the first cycle and
+  leaves the reset free after it.
 - ``kf_retire`` splits "issued once, retired once" in two. The ``starts``
   task follows a job from its arrival to its start, the ``retire`` task
   follows a start to its result, and ``retire_latency`` in the ``schedule``
   task ties every result to exactly one start. Together they give that every
   job is started once and retires once, in order, or is dropped with
-  ``FIT_DROP`` on its marker. As one task the tracked jobs slowed the solver
-  to minutes per step past step 100.
+  ``FIT_DROP`` on its marker. The three tasks run side by side.
+- In the ``starts`` task the tracked jobs are matched to a start only while
+  their event's marker is at most ``KEV_DELAY`` cycles old. Tags repeat
+  after 16 events, so a later start with the same tag and fit ID can belong
+  to another event. A late start of the tracked job itself is excluded by
+  ``start_by_deadline`` and the FIFO invariants, which hold for every start
+  and every waiting job.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+A property that holds because of an input far in the past (a fit started
+90 cycles ago, an event start 70 cycles ago) is not inductive at a small
+depth. Each unit wrapper therefore states internal registers as functions
+of its own history registers, in assertions labelled ``inv_``. They are
+proved together with the properties, so they assume nothing.
+
+- ``kf_retire``: the spread calendar of one engine pair (``t mod 96`` from
+  the phase and index counters, and the slot count), starts only in open
+  calendar cycles, the busy flag and round of every ring slot and the entry
+  and format valid bits of each engine from the start history, at most one
+  open event, at the head of the event queue with its delay and tag, the
+  marker history and the latest marker, the pending FIFO (pointers, count,
+  the open event's tag, fit IDs rising, ranks below the marker age) and the
+  start register (older than every waiting job), the tracked jobs (waiting
+  or starting until done, and every later start younger) and the tracked
+  start (its word in the meta RAM until the retire read).
+- ``ht_readout_once``: the array's event marker, the launch counter and the
+  readout sequencer from the start history, and the spacing and tags of the
+  starts.
+- ``stub_buf_banks``: bank states, ages, tags and good lanes, the commit
+  flags, the fill and replay pointers, the record pipeline, the tracked
+  event and its stub in the lane RAM.
 
 Vacuity
 ~~~~~~~
@@ -1079,6 +1128,10 @@ proof switched off, in a copy of the wrapper that is not part of
      - The two lanes never retire in the same cycle
      - Fails at step 104
 
+The planted checks of ``kf_retire`` were run on the earlier bounded
+wrapper. The k-induction wrapper has the same assumptions, and the checks
+were not repeated on it. The cut of ``ht_readout_once`` only widens its
+inputs, and no planted check was run on the cut proof.
 The ``FIT_DROP`` case of ``drop_flagged`` was not checked for
 reachability. By count it is not expected under these assumptions (at most
 8 jobs per event against a start pair every 6 cycles), so the check most
@@ -1098,13 +1151,9 @@ Known failures and limits
   and after mapping and runs no other optimization. That run was still
   splitting nets after 30 minutes and was stopped as well. Until the proof
   passes, ``make formal`` fails on it.
-- ``ht_readout_once`` passed in 3 minutes while the small configuration had
-  one layer. Since the merge of two layers (one lane each) it takes
-  42 minutes on the loaded machine, likely because a cell can now count two
-  layers and pass the threshold on many more stub patterns.
-- ``kf_retire`` and ``event_once`` reset only at power-up, and
-  ``event_once`` keeps the slot timer locked (no relock, ``CTRL.EN``
-  constant, a lane 0 header in every window, no late header).
+- ``event_once`` resets only at power-up and keeps the slot timer locked
+  (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
+  header).
 - A net split into bits no longer matches the witness map of SymbiYosys, so
   a failing assertion in the scripts of ``kf_retire``, ``ht_readout_once``
   and ``event_once`` ends as ``DONE (ERROR)``
