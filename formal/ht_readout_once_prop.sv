@@ -211,5 +211,4 @@ module ht_readout_once_prop (
     end
   end
 
-
 endmodule

@@ -368,8 +368,9 @@ module kf_retire_prop #(
   // Internal state: with one engine pair the spread calendar repeats every
   // N_ROUND * KF_RING cycles and opens each ring slot once in that period.
   // The invariants below give the calendar, the ring slots, the entry
-  // sideband, the event queue and the tracked start as functions of the start
-  // and marker history, so that every property is inductive at a small depth.
+  // sideband, the event queue, the pending FIFO and the tracked jobs and
+  // start as functions of the start and marker history, so that every
+  // property is inductive at a small depth.
   localparam integer CAL_CYCLE = N_ROUND * KF_RING;
   localparam integer RING_W = $clog2(KF_RING);
   localparam integer CAL_W = $clog2(CAL_CYCLE);
@@ -590,7 +591,6 @@ module kf_retire_prop #(
     logic [FIT_ID_W-1:0] pend_id[PENDING_DEPTH];  // from the read pointer on
     logic [PENDING_DEPTH-1:0] first_waits;
     logic [PENDING_DEPTH-1:0] second_waits;
-    logic [N_COMB-1:0] first_older;  // start register lanes
     logic [AGE_W-1:0] rank_limit;
 
     assign pend_count = u_dut.pend_count_reg;
@@ -693,6 +693,5 @@ module kf_retire_prop #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(second_reg && second_done_reg && track_window) || first_done_reg);
   end
-
 
 endmodule
