@@ -1130,8 +1130,12 @@ proof switched off, in a copy of the wrapper that is not part of
 
 The planted checks of ``kf_retire`` were run on the earlier bounded
 wrapper. The k-induction wrapper has the same assumptions, and the checks
-were not repeated on it. The cut of ``ht_readout_once`` only widens its
-inputs, and no planted check was run on the cut proof.
+were not repeated on it. One cover statement was run on a copy of the
+k-induction wrapper (``starts`` task, smtbmc bitwuzla, cover mode). It was
+reached at step 44 in 28 minutes: the tracked first job of the second event
+starts on lane 0 in the same cycle as the second tracked job on lane 1, so
+the tracked jobs reach a later event. The cut of ``ht_readout_once`` only
+widens its inputs, and no planted check was run on the cut proof.
 The ``FIT_DROP`` case of ``drop_flagged`` was not checked for
 reachability. By count it is not expected under these assumptions (at most
 8 jobs per event against a start pair every 6 cycles), so the check most
