@@ -918,7 +918,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        and fit ID of the job started.
      - smtbmc bitwuzla, prove, k-induction depth 3 (all three tasks)
      - PASS (all three tasks)
-     - 3.0 min
+     - 3.0 to 3.8 min
    * - ``ht_readout_once``
      - ``mtf_ht`` with the cell masks from the array to the readout cut.
        One candidate set per event at ``S_F + T_CAND_READY``, with the
@@ -927,7 +927,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        set.
      - smtbmc yices, prove, k-induction depth 36
      - PASS
-     - 3.4 min
+     - 3.4 to 4.4 min
    * - ``event_once``
      - ``mtf_top`` with ``mtf_kf_update`` and the geometry RAM cut, from the
        lane and APB ports to the output port. Headers come in tag order,
@@ -960,12 +960,14 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
 
 The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
 the shared 8-core build machine, one proof after the other, while other jobs
-held the load at about 18. A task then gets less than a whole core (the
+held the load at 18 to 23. A task then gets less than a whole core (the
 ``stall`` task of ``out_frames`` used 2.5 minutes of CPU in 4.7 minutes).
-The four unit proofs took 12.3 minutes one after the other. Their CPU times
-are 0.2 minutes for ``stub_buf_banks``, 7.1 for ``kf_retire`` (three
-tasks), 3.6 for ``ht_readout_once`` and 8.2 for ``out_frames`` (two tasks).
-They were not run together under ``make -j``.
+``kf_retire`` and ``ht_readout_once`` were run twice, and the table gives
+both times. The four unit proofs took 12.3 minutes one after the other with
+the shorter times. Their CPU times are 0.2 minutes for ``stub_buf_banks``,
+7.1 to 8.9 for ``kf_retire`` (three tasks), 3.6 to 4.5 for
+``ht_readout_once`` and 8.2 for ``out_frames`` (two tasks). They were not
+run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
 passed before the whole small top could elaborate. It stays beside
 ``event_once`` until that proof is decided.
