@@ -1136,7 +1136,11 @@ were not repeated on it. One cover statement was run on a copy of the
 k-induction wrapper (``starts`` task, smtbmc bitwuzla, cover mode). It was
 reached at step 44 in 28 minutes: the tracked first job of the second event
 starts on lane 0 in the same cycle as the second tracked job on lane 1, so
-the tracked jobs reach a later event. The cut of ``ht_readout_once`` only
+the tracked jobs reach a later event. A deliberate test bug in a copy of
+``mtf_kf.v``, which closes every event one cycle late, is caught: the
+``starts`` task ends in ``DONE (ERROR)`` on ``inv_evq_entry``, so
+``make formal`` fails, and a 40-step ``bmc`` of the ``schedule`` task fails
+``inv_evq_entry`` at step 3. The cut of ``ht_readout_once`` only
 widens its inputs, and no planted check was run on the cut proof.
 The ``FIT_DROP`` case of ``drop_flagged`` was not checked for
 reachability. By count it is not expected under these assumptions (at most
