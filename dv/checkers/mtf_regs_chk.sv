@@ -26,6 +26,18 @@ module mtf_regs_chk (
   wire access = psel && penable;
   wire complete = access && pready;
 
+  // The bus state before the first reset is whatever the flops powered up
+  // with, so nothing is checked until presetn has been low once.
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire checking = presetn && reset_seen;
+
   // SLAVE RULES
   // No transfer completes in reset, and only a table access waits.
   always @(posedge clk) begin
@@ -35,24 +47,24 @@ module mtf_regs_chk (
   end
 
   a_no_wait :
-  assert property (@(posedge clk) disable iff (!presetn) access && !table_access |-> pready);
+  assert property (@(posedge clk) disable iff (!checking) access && !table_access |-> pready);
   a_error_unaligned :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (!checking)
     complete && paddr[1:0] != 2'b00 |-> pslverr);
   a_error_strobe :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (!checking)
     complete && pwrite && pstrb != 4'hF |-> pslverr);
   a_error_read_only :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (!checking)
     complete && pwrite && (paddr == 15'h000 || paddr == 15'h048) |-> pslverr);
   a_table_no_error :
-  assert property (@(posedge clk) disable iff (!presetn) complete && table_access |-> !pslverr);
+  assert property (@(posedge clk) disable iff (!checking) complete && table_access |-> !pslverr);
 
   // GEOMETRY REQUEST
   a_req_held :
-  assert property (@(posedge clk) disable iff (!presetn) geo_req && !geo_ack |=> geo_req);
+  assert property (@(posedge clk) disable iff (!checking) geo_req && !geo_ack |=> geo_req);
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!presetn) geo_req && !geo_ack |=> $stable(
+  assert property (@(posedge clk) disable iff (!checking) geo_req && !geo_ack |=> $stable(
       geo_we
   ) && $stable(
       geo_addr
@@ -60,15 +72,15 @@ module mtf_regs_chk (
       geo_wdata
   ));
   a_req_drops :
-  assert property (@(posedge clk) disable iff (!presetn) geo_ack |=> !geo_req);
+  assert property (@(posedge clk) disable iff (!checking) geo_ack |=> !geo_req);
   a_req_in_access :
-  assert property (@(posedge clk) disable iff (!presetn) geo_req |-> access && table_access);
+  assert property (@(posedge clk) disable iff (!checking) geo_req |-> access && table_access);
 
   // PULSES AND INTERRUPT
   a_relock_pulse :
-  assert property (@(posedge clk) disable iff (!presetn) cfg_relock |=> !cfg_relock);
+  assert property (@(posedge clk) disable iff (!checking) cfg_relock |=> !cfg_relock);
   a_irq :
-  assert property (@(posedge clk) disable iff (!presetn) 1'b1 |=> irq == $past(|(status & irq_en)));
+  assert property (@(posedge clk) disable iff (!checking) 1'b1 |=> irq == $past(|(status & irq_en)));
 
 endmodule
 
