@@ -70,8 +70,10 @@ class Builder:
     toy detector's table, so no stub of these cases may use a toy module.
     """
 
-    def __init__(self):
-        self.base_writes = toysim.config_writes()
+    def __init__(self, overrides=None):
+        overrides = overrides or {}
+        self.base_writes = [(addr, overrides.get(addr, data))
+                            for addr, data in toysim.config_writes()]
         self.cfg = mtf_config.from_writes(self.base_writes)
         self.entries = {}           # stub key -> module
         self.used = [0] * fmt.N_LANE
@@ -93,7 +95,7 @@ class Builder:
         return fmt.GeoEntry(phi_ref=stub.phi, dz=0, dphi=0, bscale=toysim.BSCALE, overlap=0,
                             valid=1, r=stub.r, z_ref=stub.z)
 
-    def frames(self, index, stub_lists):
+    def frames(self, index, stub_lists, skew=0):
         event = stimfile.StimEvent(slot=index)
         event_id = index & fmt.mask(fmt.EVENT_ID_W)
         bunch_id = (37 * index + 11) % 3564
@@ -105,7 +107,7 @@ class Builder:
             require(len(by_lane[lane]) <= fmt.N_STUB, f"lane {lane} holds more than 32 stubs")
             beats = [fmt.pack_stub(self.module(stub), 0, 0, stub.bend) for stub in by_lane[lane]]
             event.frames[lane] = stimfile.LaneFrame(
-                lane, 0, stimfile.make_tokens(fmt.lane_frame(lane, event_id, bunch_id, beats)))
+                lane, skew, stimfile.make_tokens(fmt.lane_frame(lane, event_id, bunch_id, beats)))
         return event
 
     def event(self, stub_lists):
@@ -392,10 +394,9 @@ def case_track_cap(rng, over):
 
 
 # FULL FIT LOAD
-def case_fit_full_load(rng, events):
-    """Consecutive events of 24 candidates with two six-layer combinations each, so 48 fits
-    start in every 36-cycle window. Two event patterns alternate, because every
-    distinct stub takes a geometry entry of its lane."""
+def full_load_patterns(rng):
+    """Two events of 24 candidates with two six-layer combinations each. Two patterns
+    alternate, because every distinct stub takes a geometry entry of its lane."""
     builder = Builder()
     patterns = []
     for _ in range(2):
@@ -419,9 +420,37 @@ def case_fit_full_load(rng, events):
         else:
             raise CaseError("no event with 48 six-layer fit jobs")
     builder.events = []
+    return builder, patterns
+
+
+def case_fit_full_load(rng, events):
+    """Consecutive events of 48 fit jobs, so 48 fits start in every 36-cycle window."""
+    builder, patterns = full_load_patterns(rng)
     for index in range(events):
         builder.event(patterns[index % 2])
     return builder.stim(), f"48 six-layer fit jobs in each of {events} consecutive events"
+
+
+PHASE_GROUPS = 12
+PHASE_EVENTS = 8
+PHASE_GAP = 5
+
+
+def case_fit_load_phases(rng):
+    """Groups of 8 full-load events in consecutive slots, which meet the start calendar
+    at the 8 multiples of 12 cycles in its 96-cycle period. Between groups 5 slots stay
+    empty, so the slot timer unlocks, and group g sends every frame g cycles into its
+    slot, which relocks the timer g cycles later modulo 12. The groups together meet
+    every phase of the calendar."""
+    builder, patterns = full_load_patterns(rng)
+    slot = 0
+    for group in range(PHASE_GROUPS):
+        for index in range(PHASE_EVENTS):
+            builder.events.append(builder.frames(slot, patterns[index % 2], skew=group))
+            slot += 1
+        slot += PHASE_GAP
+    return builder.stim(), (f"{PHASE_GROUPS} groups of {PHASE_EVENTS} events of 48 six-layer "
+                            f"fit jobs, skews 0 to {PHASE_GROUPS - 1}")
 
 
 # SATURATION OF A FIT THAT IS NOT SELECTED
@@ -447,6 +476,117 @@ def case_kf_sat_unselected(rng):
         else:
             raise CaseError("no event with a saturated fit that is not selected")
     return builder.stim(), "a saturated fit outside the owned range in every event"
+
+
+# SATURATED KALMAN STATE
+def gain_terms(cfg, job):
+    """Per r-z update of a fit: the state after it, whether x1 or x2 saturated there, and
+    the chi-square gain term with its shift, round(g3 * y, n), which is a left shift for
+    n < 0."""
+    trace = []
+    mtf_fit.kf_states(cfg, job, trace)
+    result = []
+    r_ref = next(stub.r for stub in job.stubs if stub is not None)
+    state = mtf_fit.seed_states(cfg, job, r_ref)[mtf_fit.RZ]
+    for layer, _, after in trace:
+        stub = job.stubs[layer]
+        a = max(stub.r - r_ref, 0)
+        var = max(cfg.var_z[layer] + cfg.ms[layer][job.col][mtf_fit.RZ], 1)
+        a1 = mtf_fit.rnd(a * state.p11, mtf_fit.A_SHIFT)
+        a2 = mtf_fit.rnd(a * state.q12, mtf_fit.A_SHIFT)
+        res = (stub.z << mtf_fit.X_FRAC) - state.x2 - mtf_fit.rnd(a * state.x1, mtf_fit.A_SHIFT)
+        s = (mtf_fit.rnd(a * a1, mtf_fit.A_SHIFT) - 2 * a2 + state.p22
+             + (var << mtf_fit.VAR_SHIFT[mtf_fit.RZ]))
+        y, top = mtf_fit.recip(s)
+        mant, exp = mtf_fit.norm(res)
+        shift = top - 2 * exp - mtf_fit.CHI2_FRAC
+        term = mtf_fit.rnd(mtf_fit.rnd(mant * mant, mtf_fit.PROD_SHIFT) * y, shift)
+        high = (1 << (mtf_fit.X_W - 1)) - 1
+        clamped = [value for value, old in ((after.x1, state.x1), (after.x2, state.x2))
+                   if value in (high, -high - 1) and value != old]
+        result.append({"x1": after.x1, "x2": after.x2, "sat": bool(clamped), "shift": shift,
+                       "term": term})
+        state = after
+    return result
+
+
+SAT_GOALS = ["x1 high", "x1 low", "x2 high", "x2 low", "chi2 shift"]
+CHI2_SHIFT_GOAL = -8
+
+
+def sat_goals(terms):
+    high = (1 << (mtf_fit.X_W - 1)) - 1
+    met = set()
+    for step in terms:
+        if step["sat"]:
+            for name in ("x1", "x2"):
+                if step[name] == high:
+                    met.add(f"{name} high")
+                elif step[name] == -high - 1:
+                    met.add(f"{name} low")
+        if step["shift"] <= CHI2_SHIFT_GOAL:
+            met.add("chi2 shift")
+    return met
+
+
+def sat_overrides():
+    """Registers that let the r-z filter take any z: Z_WIN, Z0_WIN and COT_WIN at their
+    maximum, and the widest chi-square cut. The r-z variance is the largest on layer 0
+    and the smallest on the other layers."""
+    overrides = {mtf_config.SCALARS["z0_win"][0]: 0xFFFF, mtf_config.SCALARS["cot_win"][0]: 0xFFFF,
+                 mtf_config.SCALARS["chi2_cut"][0]: 511}
+    for layer in range(fmt.N_LAYER):
+        overrides[mtf_config.layer_addr(layer, "z_win")] = 0xFFFF
+        variance = 0 if layer else 0xFFFF
+        overrides[mtf_config.layer_addr(layer, "var_z")] = variance
+        for column in range(fmt.N_COL):
+            overrides[mtf_config.ms_addr(layer, column, mtf_fit.RZ)] = variance
+    return overrides
+
+
+def sat_stubs(rng, goal):
+    """Stubs of a straight r-phi track at q/pT zero, so every Hough column near zero
+    takes them whatever their radius, with radii and z chosen for the r-z fit only."""
+    phi = int(rng.integers(-20, 20)) * (1 << fmt.PHI_BIN_SHIFT) + (1 << (fmt.PHI_BIN_SHIFT - 1))
+    radius = int(rng.choice([100, 3000, 8000, 30000]))
+    steps = [0, 0, 1, 4, 16, 32, 64, 256, 1024]
+    if goal != "chi2 shift":
+        steps += [4096, 20000]
+    extremes = [-(1 << 15), (1 << 15) - 1, 0]
+    stubs = []
+    z = int(rng.integers(-4000, 4000))
+    for layer in range(fmt.N_LAYER):
+        if layer:
+            radius += int(rng.choice(steps))
+            if layer == 1:
+                z += int(rng.integers(-12000, 12000))
+            else:
+                z = int(rng.choice(extremes)) if rng.random() < 0.6 else int(rng.integers(-(1 << 15), 1 << 15))
+        stubs.append(Stub(lane=2 * layer, phi=phi, r=min(radius, (1 << fmt.R_W) - 1), z=z, bend=0))
+    return stubs
+
+
+def case_kf_saturation(rng, tries=3000):
+    """One event for each goal: the r-z x1 and x2 saturating high and low, and a
+    chi-square gain shifted left by 8 or more. The fit must be sent as a track."""
+    builder = Builder(sat_overrides())
+    found = []
+    for goal in SAT_GOALS:
+        for _ in range(tries):
+            stubs = sat_stubs(rng, goal)
+            ev, tracks, fits, _ = builder.trial([stubs])
+            jobs = mtf_fit.event_jobs(builder.cfg, ev)
+            sent = {track["fit_id"] for track in tracks}
+            hits = [job for job in jobs
+                    if job.fit_id in sent and goal in sat_goals(gain_terms(builder.cfg, job))]
+            if hits:
+                builder.keep()
+                found.append(goal)
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event reaches '{goal}' in {tries} tries")
+    return builder.stim(), "events for " + ", ".join(found)
 
 
 # EXACT COUNTERS
@@ -475,6 +615,8 @@ CASES = {
     "track_cap_over": lambda rng: case_track_cap(rng, True),
     "fit_full_load": lambda rng: case_fit_full_load(rng, 1000),
     "kf_sat_unselected": case_kf_sat_unselected,
+    "kf_saturation": case_kf_saturation,
+    "fit_load_phases": case_fit_load_phases,
 }
 
 
