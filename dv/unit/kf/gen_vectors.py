@@ -120,6 +120,12 @@ def make_config(variant):
         cfg.kf_kr = 0
     elif variant == "kr_high":
         cfg.kf_kr = (1 << 18) - 1
+    elif variant == "saturation":
+        # a loose first layer lets x2 run away at full size, two layers need both tight
+        cfg.var_z = [0 if fmt.SMALL else 0xFFFF] + [0] * (fmt.N_LAYER - 1)
+        for layer in range(fmt.N_LAYER):
+            for col in range(fmt.N_COL):
+                cfg.ms[layer][col][1] = cfg.var_z[layer]
     return cfg
 
 
@@ -253,6 +259,40 @@ def overload_segment(rng):
     return seg
 
 
+def saturation_segment(rng, tries=20000):
+    """One fit per goal of the top-level case kf_saturation: the r-z x1 and x2
+    saturating high and low, and a chi-square gain shifted far left. The r-phi
+    stubs lie on a line at q/pT zero, and the r-z stubs are drawn freely. With
+    the two layers of MTF_SMALL only the x1 goals are reached, so that size takes
+    those two."""
+    import case_stim
+    import mtf_fit
+    from mtf_front import ListStub
+
+    seg = Segment("saturation", "saturation")
+    high = (1 << 15) - 1
+    goals = [goal for goal in case_stim.SAT_GOALS if goal.startswith("x1") or not fmt.SMALL]
+    for goal in goals:
+        for _ in range(tries):
+            phi = rng.randrange(2 - fmt.N_BIN // 2, fmt.N_BIN // 2 - 2) * 4096 + 2048
+            radius = rng.choice((100, 3000, 8000, 30000))
+            stubs = []
+            for layer in range(fmt.N_LAYER):
+                radius = min(radius + (rng.choice((0, 0, 1, 4, 16, 32, 64, 256, 1024, 4096, 20000))
+                                       if layer else 0), (1 << 16) - 1)
+                z = rng.choice((-high - 1, high, 0, rng.randint(-high - 1, high)))
+                stubs.append(ListStub(lane_sel=0, slot=layer, phi=phi, r=radius, z=z))
+            job = mtf_fit.Job(rank=0, comb=0, col=rng.choice((fmt.N_COL // 2 - 1, fmt.N_COL // 2)),
+                              bin=fmt.N_BIN // 2 + phi // 4096, cot=rng.randint(-high - 1, high),
+                              z0=rng.randint(-high - 1, high), stubs=stubs)
+            if goal in case_stim.sat_goals(case_stim.gain_terms(seg.cfg, job)):
+                seg.add_event(rng, [[job]])
+                break
+        else:
+            raise SystemExit(f"gen_vectors: no fit reaches '{goal}'")
+    return seg
+
+
 def mixed_segment(rng, events):
     seg = Segment("mixed_gaps", "toy")
     for _ in range(events):
@@ -335,6 +375,7 @@ def main(argv=None):
     for variant in ("precise", "coarse", "kr_low", "kr_high"):
         segments.append(variance_segment(rng, variant))
     segments += [overload_segment(rng), mixed_segment(rng, 60), full_load_segment(rng, args.full_events)]
+    segments.append(saturation_segment(random.Random(args.seed + 1)))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as out:
         out.write("# mtf_kf unit vectors, written by dv/unit/kf/gen_vectors.py\n")
