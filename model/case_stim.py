@@ -480,9 +480,8 @@ def case_kf_sat_unselected(rng):
 
 # SATURATED KALMAN STATE
 def gain_terms(cfg, job):
-    """Per r-z update of a fit: the state after it, whether x1 or x2 saturated there, and
-    the chi-square gain term with its shift, round(g3 * y, n), which is a left shift for
-    n < 0."""
+    """Per r-z update of a fit: x1 and x2 after it, whether either saturated there, and
+    the chi-square gain term round(g3 * y, n) with its shift n, a left shift for n < 0."""
     trace = []
     mtf_fit.kf_states(cfg, job, trace)
     result = []
@@ -560,8 +559,10 @@ def sat_stubs(rng, goal):
             radius += int(rng.choice(steps))
             if layer == 1:
                 z += int(rng.integers(-12000, 12000))
+            elif rng.random() < 0.6:
+                z = int(rng.choice(extremes))
             else:
-                z = int(rng.choice(extremes)) if rng.random() < 0.6 else int(rng.integers(-(1 << 15), 1 << 15))
+                z = int(rng.integers(-(1 << 15), 1 << 15))
         stubs.append(Stub(lane=2 * layer, phi=phi, r=min(radius, (1 << fmt.R_W) - 1), z=z, bend=0))
     return stubs
 
@@ -574,7 +575,7 @@ def case_kf_saturation(rng, tries=3000):
     for goal in SAT_GOALS:
         for _ in range(tries):
             stubs = sat_stubs(rng, goal)
-            ev, tracks, fits, _ = builder.trial([stubs])
+            ev, tracks, _, _ = builder.trial([stubs])
             jobs = mtf_fit.event_jobs(builder.cfg, ev)
             sent = {track["fit_id"] for track in tracks}
             hits = [job for job in jobs
