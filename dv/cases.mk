@@ -43,6 +43,10 @@ TOP_CASES += kf_sat_unselected
 TOP_CASES += overlong_frame
 TOP_CASES += lane_errors
 TOP_CASES += reset_both
+TOP_CASES += kf_saturation
+TOP_CASES += en_stub_window
+TOP_CASES += reset_apb_edges
+TOP_CASES += fit_load_phases
 
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load

@@ -607,7 +607,10 @@ module tb_top;
         "fit_full_load",
         "en_traffic",
         "relock_traffic",
-        "kf_sat_unselected"
+        "kf_sat_unselected",
+        "kf_saturation",
+        "en_stub_window",
+        "fit_load_phases"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -771,6 +774,25 @@ module tb_top;
       require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == 0 && count_tracks(frames) != 0,
               "saturate a fit that is not selected");
       "long_stall": require(frames.size() >= 40, "hold 40 events");
+      "kf_saturation":
+      require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size(),
+              "send a saturated fit in every event");
+      "fit_load_phases": begin
+        require(stim.slot.size() == 96 && frames.size() == 96, "hold 96 events");
+        foreach (frames[i])
+          foreach (frames[i].track[j])
+            if (frames[i].track[j][TRK_MASK_LSB+:N_LAYER] != '1) count++;
+        require(count_cand(frames, N_CAND) == frames.size() && count == 0,
+                "give 24 candidates and six-layer tracks in every event");
+      end
+      "en_stub_window": begin
+        require(stim.slot.size() > 20 && stim.slot[$] == stim.slot.size() - 1,
+                "send events in consecutive slots up to 20");
+        require(frames.size() == stim.slot.size() - 5, "leave five events while disabled");
+        foreach (frames[i])
+          if (frames[i].header[HEAD_N_STUBS_LSB+:NSTUBS_W] != N_LANE * N_STUB) count++;
+        require(count == 0, "fill every lane in every event");
+      end
       default: ;
     endcase
   endfunction
@@ -797,6 +819,10 @@ module tb_top;
     if (case_name == "relock_traffic" && late_total != 2 * N_LANE)
       error($sformatf("%0d late frames after two relocks, expected %0d", late_total, 2 * N_LANE));
     if (case_name == "en_traffic" && late_total != 0)
+      error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
+    if (case_name == "fit_load_phases" && sb.frames_dropped != 0)
+      error($sformatf("%0d events dropped", sb.frames_dropped));
+    if (case_name == "en_stub_window" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
     if (sb.timing_checks != sb.frames_received)
       error($sformatf("header timing checked for %0d of %0d frames", sb.timing_checks,
@@ -825,6 +851,11 @@ module tb_top;
       // In the empty slots after the frames of slots 10 and 16 have ended
       control_write_at(first_slot + EVENT_PERIOD * 11 + 10, 32'h0);
       control_write_at(first_slot + EVENT_PERIOD * 17 + 10, 32'h1 << CTRL_EN_BIT);
+    end else if (case_name == "en_stub_window") begin
+      // In the stub window of slot 11, with 13 stubs and the trailer of every
+      // frame still to come, then in the idle cycles after the frames of slot 16
+      control_write_at(first_slot + EVENT_PERIOD * 11 + 20, 32'h0);
+      control_write_at(first_slot + EVENT_PERIOD * 16 + 34, 32'h1 << CTRL_EN_BIT);
     end else if (case_name == "relock_traffic") begin
       // Between two windows, then inside a window after its headers
       control_write_at(first_slot + EVENT_PERIOD * 8 + 18,
@@ -889,6 +920,9 @@ module tb_top;
     logic [31:0] data;
     int target;
     int unsigned table_addr;
+    bit edges;
+    lane_beat_t lone_header;
+    edges = case_name == "reset_apb_edges";
     pre = new;
     post = new;
     if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
@@ -929,6 +963,18 @@ module tb_top;
     if (kind == RESET_REGISTERS || kind == RESET_BOTH) presetn = 1'b0;
     if (kind != RESET_REGISTERS) rst_n = 1'b0;
     lane_flush = '{default: 1'b1};
+    if (edges) begin
+      // Register read whose setup phase is in the first cycle with presetn low
+      table_done = 1'b0;
+      fork
+        begin
+          apb.allow_wait = 1'b1;
+          apb.read(REG_CHI2_CUT, table_data);
+          apb.allow_wait = 1'b0;
+          table_done = 1'b1;
+        end
+      join_none
+    end
     note($sformatf("%s low from cycle %0d", kind == RESET_BOTH ? "rst_n and presetn" :
                    choose(kind == RESET_REGISTERS, "presetn", "rst_n"), low_edge));
     wait_until(low_edge + RESET_SYNC_CYCLES);
@@ -942,7 +988,37 @@ module tb_top;
     end
     release_edge = low_edge + RESET_CYCLES;
 
-    if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
+    if (edges) begin
+      // The read held through the reset, and a lone header on lane 0 in the
+      // first cycle with presetn high, which CTRL.EN at 0 discards
+      wait_until(release_edge - 1);
+      lone_header.cycle = release_edge;
+      lone_header.data = {BEAT_HEADER, 4'd0, 22'd0, 12'h123, 24'hABCDE};
+      lone_header.last = 1'b0;
+      lane_queue[0].push_back(lone_header);
+      lane_watch = 1'b1;
+      lane_watch_from = release_edge;
+      wait_until(release_edge);
+      presetn = 1'b1;
+      sink_hold = 1'b0;
+      while (!table_done && !verdict_done) @(negedge clk);
+      if (table_data !== reg_info(REG_CHI2_CUT).reset_value)
+        error($sformatf("CHI2_CUT read across presetn returns 0x%08h, expected 0x%08h", table_data,
+                        reg_info(REG_CHI2_CUT).reset_value));
+      if (apb.done_cycle != release_edge + RESET_SYNC_CYCLES)
+        error($sformatf("APB read held through presetn completed in cycle %0d, expected %0d",
+                        apb.done_cycle, release_edge + RESET_SYNC_CYCLES));
+      wait_until(release_edge + RESET_SYNC_CYCLES + 1);
+      drain_logs();
+      if (lane_watch || lane_watch_seen != release_edge + RESET_SYNC_CYCLES)
+        error($sformatf("lane beat after presetn rose accepted in cycle %0d, expected %0d",
+                        lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
+      lane_watch = 1'b0;
+      check_register_reset();
+      apply_config(pre, 1'b1);
+      first_slot = cycle + CONFIG_GAP;
+      post.schedule(first_slot);
+    end else if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
       // APB transfer whose setup phase is in the first cycle with presetn high
       wait_until(release_edge);
       presetn = 1'b1;
@@ -1290,7 +1366,10 @@ module tb_top;
         "kf_sat_unselected",
         "overlong_frame",
         "small_full_load",
-        "lane_errors"
+        "lane_errors",
+        "kf_saturation",
+        "en_stub_window",
+        "fit_load_phases"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -1321,6 +1400,7 @@ module tb_top;
     if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
         && case_name != "reset_dp"
         && case_name != "reset_mid_frame" && case_name != "reset_apb"
+        && case_name != "reset_apb_edges"
         && case_name != "reset_both") begin
       error($sformatf("unknown case %s", case_name));
       return;
@@ -1338,6 +1418,7 @@ module tb_top;
     else if (case_name == "reset_dp") run_reset(RESET_DATAPATH);
     else if (case_name == "reset_mid_frame") run_reset(RESET_MID_FRAME);
     else if (case_name == "reset_apb") run_reset(RESET_REGISTERS);
+    else if (case_name == "reset_apb_edges") run_reset(RESET_REGISTERS);
     else if (case_name == "reset_both") run_reset(RESET_BOTH);
     else run_stim_case();
   endtask

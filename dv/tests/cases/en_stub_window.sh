@@ -1,0 +1,11 @@
+#!/usr/bin/env bash
+# Full lanes in consecutive slots. The bench clears CTRL.EN 20 cycles after
+# the headers of slot 11, while their frames still send stubs, and sets it
+# again after the frames of slot 16. Slot 11 completes, and the model runs
+# without slots 12 to 16.
+set -euo pipefail
+dir=$1
+python3 model/toysim.py --events 22 --seed 33 --muons 5 --full --out "$dir/stim.hex"
+awk 'BEGIN { keep = 1 } $1 == "E" { keep = $2 < 12 || $2 > 16 } keep' "$dir/stim.hex" > "$dir/enabled.hex"
+python3 model/mtf_model.py "$dir/enabled.hex" --out "$dir/stim.exp"
+python3 model/case_stim.py counts --stim "$dir/enabled.hex" > "$dir/stim.cnt"
