@@ -479,37 +479,47 @@ def case_kf_sat_unselected(rng):
 
 
 # SATURATED KALMAN STATE
-def gain_terms(cfg, job):
-    """Per r-z update of a fit: x1 and x2 after it, whether either saturated there, and
-    the chi-square gain term round(g3 * y, n) with its shift n, a left shift for n < 0."""
+def gain_terms(cfg, job, view=mtf_fit.RZ):
+    """Per update of one view of a fit: x1 and x2 after it, whether either saturated
+    there, the gain terms round(g * y, n) of x1 and x2 with their shifts n, and the
+    chi-square term with its shift. The shift is a left shift for n < 0."""
     trace = []
     mtf_fit.kf_states(cfg, job, trace)
     result = []
     r_ref = next(stub.r for stub in job.stubs if stub is not None)
-    state = mtf_fit.seed_states(cfg, job, r_ref)[mtf_fit.RZ]
-    for layer, _, after in trace:
+    state = mtf_fit.seed_states(cfg, job, r_ref)[view]
+    variance = (cfg.var_phi, cfg.var_z)[view]
+    rnd = mtf_fit.rnd
+    for layer, *after in trace:
+        after = after[view]
         stub = job.stubs[layer]
         a = max(stub.r - r_ref, 0)
-        var = max(cfg.var_z[layer] + cfg.ms[layer][job.col][mtf_fit.RZ], 1)
-        a1 = mtf_fit.rnd(a * state.p11, mtf_fit.A_SHIFT)
-        a2 = mtf_fit.rnd(a * state.q12, mtf_fit.A_SHIFT)
-        res = (stub.z << mtf_fit.X_FRAC) - state.x2 - mtf_fit.rnd(a * state.x1, mtf_fit.A_SHIFT)
-        s = (mtf_fit.rnd(a * a1, mtf_fit.A_SHIFT) - 2 * a2 + state.p22
-             + (var << mtf_fit.VAR_SHIFT[mtf_fit.RZ]))
+        var = max(variance[layer] + cfg.ms[layer][job.col][view], 1)
+        a1 = rnd(a * state.p11, mtf_fit.A_SHIFT)
+        a2 = rnd(a * state.q12, mtf_fit.A_SHIFT)
+        meas = (stub.phi, stub.z)[view]
+        res = (meas << mtf_fit.X_FRAC) - state.x2 - rnd(a * state.x1, mtf_fit.A_SHIFT)
+        s = rnd(a * a1, mtf_fit.A_SHIFT) - 2 * a2 + state.p22 + (var << mtf_fit.VAR_SHIFT[view])
         y, top = mtf_fit.recip(s)
         mant, exp = mtf_fit.norm(res)
+        gains = []
+        for v in (a1 - state.q12, state.p22 - a2):
+            v_mant, v_exp = mtf_fit.norm(v)
+            shift = top - v_exp - exp
+            gains.append((shift, rnd(rnd(v_mant * mant, mtf_fit.PROD_SHIFT) * y, shift)))
         shift = top - 2 * exp - mtf_fit.CHI2_FRAC
-        term = mtf_fit.rnd(mtf_fit.rnd(mant * mant, mtf_fit.PROD_SHIFT) * y, shift)
+        term = rnd(rnd(mant * mant, mtf_fit.PROD_SHIFT) * y, shift)
         high = (1 << (mtf_fit.X_W - 1)) - 1
         clamped = [value for value, old in ((after.x1, state.x1), (after.x2, state.x2))
                    if value in (high, -high - 1) and value != old]
-        result.append({"x1": after.x1, "x2": after.x2, "sat": bool(clamped), "shift": shift,
-                       "term": term})
+        result.append({"x1": after.x1, "x2": after.x2, "sat": bool(clamped), "gains": gains,
+                       "shift": shift, "term": term})
         state = after
     return result
 
 
 SAT_GOALS = ["x1 high", "x1 low", "x2 high", "x2 low", "chi2 shift"]
+SHIFT_GOALS = ["gain shift up", "gain shift down"]
 CHI2_SHIFT_GOAL = -8
 
 
@@ -525,6 +535,9 @@ def sat_goals(terms):
                     met.add(f"{name} low")
         if step["shift"] <= CHI2_SHIFT_GOAL:
             met.add("chi2 shift")
+        for shift, term in step["gains"]:
+            if shift < 0:
+                met.add("gain shift up" if term > 0 else "gain shift down")
     return met
 
 

@@ -122,10 +122,12 @@ def make_config(variant):
         cfg.kf_kr = (1 << 18) - 1
     elif variant == "saturation":
         # a loose first layer lets x2 run away at full size, two layers need both tight
-        cfg.var_z = [0 if fmt.SMALL else 0xFFFF] + [0] * (fmt.N_LAYER - 1)
+        loose = [0 if fmt.SMALL else 0xFFFF] + [0] * (fmt.N_LAYER - 1)
+        cfg.var_phi = list(loose)
+        cfg.var_z = list(loose)
         for layer in range(fmt.N_LAYER):
             for col in range(fmt.N_COL):
-                cfg.ms[layer][col][1] = cfg.var_z[layer]
+                cfg.ms[layer][col] = [loose[layer], loose[layer]]
     return cfg
 
 
@@ -259,33 +261,61 @@ def overload_segment(rng):
     return seg
 
 
-def saturation_segment(rng, tries=20000):
-    """One fit per goal of the top-level case kf_saturation: the r-z x1 and x2
-    saturating high and low, and a chi-square gain shifted far left. The r-phi
-    stubs lie on a line at q/pT zero, and the r-z stubs are drawn freely. With
-    the two layers of MTF_SMALL only the x1 goals are reached, so that size takes
-    those two."""
-    import case_stim
+def rz_saturation_job(rng, cfg):
+    """r-phi stubs on a line at q/pT zero, r-z stubs drawn freely."""
     import mtf_fit
     from mtf_front import ListStub
 
-    seg = Segment("saturation", "saturation")
     high = (1 << 15) - 1
-    goals = [goal for goal in case_stim.SAT_GOALS if goal.startswith("x1") or not fmt.SMALL]
-    for goal in goals:
+    phi = rng.randrange(2 - fmt.N_BIN // 2, fmt.N_BIN // 2 - 2) * 4096 + 2048
+    radius = rng.choice((100, 3000, 8000, 30000))
+    stubs = []
+    for layer in range(fmt.N_LAYER):
+        if layer:
+            radius = min(radius + rng.choice((0, 0, 1, 4, 16, 32, 64, 256, 1024, 4096, 20000)),
+                         (1 << 16) - 1)
+        z = rng.choice((-high - 1, high, 0, rng.randint(-high - 1, high)))
+        stubs.append(ListStub(lane_sel=0, slot=layer, phi=phi, r=radius, z=z))
+    return mtf_fit.Job(rank=0, comb=0, col=rng.choice((fmt.N_COL // 2 - 1, fmt.N_COL // 2)),
+                       bin=fmt.N_BIN // 2 + phi // 4096, cot=rng.randint(-high - 1, high),
+                       z0=rng.randint(-high - 1, high), stubs=stubs)
+
+
+def rphi_shift_job(rng, cfg):
+    """r-phi stubs over the whole phi range at radii a few r LSB apart, z at 0."""
+    import mtf_fit
+    from mtf_front import ListStub
+
+    high = (1 << (fmt.PHI_W - 1)) - 1
+    radius = rng.choice((100, 8000, 30000))
+    stubs = []
+    for layer in range(fmt.N_LAYER):
+        if layer:
+            radius += rng.choice((0, 0, 1, 4, 16, 32, 64, 128, 256, 1024))
+        phi = rng.choice((-high, high, 0, rng.randint(-high, high)))
+        stubs.append(ListStub(lane_sel=0, slot=layer, phi=phi, r=radius, z=0))
+    return mtf_fit.Job(rank=0, comb=0, col=rng.choice((0, fmt.N_COL - 1, rng.randrange(fmt.N_COL))),
+                       bin=rng.randrange(fmt.N_BIN), cot=0, z0=0, stubs=stubs)
+
+
+def saturation_segment(rng, tries=20000):
+    """One fit per goal of the top-level case kf_saturation: the r-z x1 and x2
+    saturating high and low, and a chi-square gain shifted far left. Two more
+    fits have an r-phi gain of x1 or x2 shifted left, one positive and one
+    negative, from stubs that span the whole phi range. With the two layers of
+    MTF_SMALL only the x1 goals are reached, so that size takes those two."""
+    import case_stim
+    import mtf_fit
+
+    seg = Segment("saturation", "saturation")
+    goals = [(goal, mtf_fit.RZ, rz_saturation_job) for goal in case_stim.SAT_GOALS
+             if goal.startswith("x1") or not fmt.SMALL]
+    if not fmt.SMALL:
+        goals += [(goal, mtf_fit.RPHI, rphi_shift_job) for goal in case_stim.SHIFT_GOALS]
+    for goal, view, make in goals:
         for _ in range(tries):
-            phi = rng.randrange(2 - fmt.N_BIN // 2, fmt.N_BIN // 2 - 2) * 4096 + 2048
-            radius = rng.choice((100, 3000, 8000, 30000))
-            stubs = []
-            for layer in range(fmt.N_LAYER):
-                radius = min(radius + (rng.choice((0, 0, 1, 4, 16, 32, 64, 256, 1024, 4096, 20000))
-                                       if layer else 0), (1 << 16) - 1)
-                z = rng.choice((-high - 1, high, 0, rng.randint(-high - 1, high)))
-                stubs.append(ListStub(lane_sel=0, slot=layer, phi=phi, r=radius, z=z))
-            job = mtf_fit.Job(rank=0, comb=0, col=rng.choice((fmt.N_COL // 2 - 1, fmt.N_COL // 2)),
-                              bin=fmt.N_BIN // 2 + phi // 4096, cot=rng.randint(-high - 1, high),
-                              z0=rng.randint(-high - 1, high), stubs=stubs)
-            if goal in case_stim.sat_goals(case_stim.gain_terms(seg.cfg, job)):
+            job = make(rng, seg.cfg)
+            if goal in case_stim.sat_goals(case_stim.gain_terms(seg.cfg, job, view)):
                 seg.add_event(rng, [[job]])
                 break
         else:
