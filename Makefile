@@ -18,7 +18,7 @@ all: lint test elab
 
 # Known issues: failing checks listed in README.md. They still run and print
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
-KNOWN_FAIL :=
+KNOWN_FAIL := top/en_stub_window
 
 # Run a bench, then print its verdict: $(call run_bench,name,log,command).
 # It passes when it exits 0, prints a line starting with PASS, and prints no
@@ -193,7 +193,7 @@ COV_MIN ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
 # Known issues: cover points that no test reaches yet, listed in README.md.
-COV_KNOWN_ZERO := c_saturation
+COV_KNOWN_ZERO :=
 COV_CHECKS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_CASES))
 cov_inputs = $(if $(filter unit/%,$(1)),build/unit/$(notdir $(1))/obj/Vtb_$(notdir $(1)), \
   build/top/build.ok $(CASE_DIR)/$(notdir $(1))/gen.ok)

@@ -269,7 +269,8 @@ is late. Beats other than headers outside a frame are discarded.
 
 Lanes never stall: ``s_axis_tready`` is high in every cycle outside reset.
 While ``CTRL.EN`` is 0 every beat outside the frames of released events is
-accepted and discarded. A header is then neither late nor counted.
+accepted and discarded. A header that arrives then opens no event and is not
+counted as late.
 
 Clearing ``CTRL.EN`` never changes an event that has been released. When it is
 cleared in the event's stub window, the frames that joined the event are still

@@ -277,11 +277,12 @@ bench compiles it as well. The APB bus model leaves one idle cycle between
 transfers, except in ``apb_back_to_back``. The status column is from the
 last run of ``.ci/run`` on a clean clone.
 
-The cases from ``qpt_tie`` to ``fit_full_load`` and ``kf_sat_unselected``
-take their stubs from ``model/case_stim.py``. It gives every stub a geometry
+The cases from ``qpt_tie`` to ``fit_full_load``, ``kf_sat_unselected``,
+``kf_saturation`` and ``fit_load_phases`` take their stubs from
+``model/case_stim.py``. It gives every stub a geometry
 entry of its own, so that its phi, r and z are exact, and it stops unless the
-model shows what the case is about. These cases and the two control cases
-(``en_traffic``, ``relock_traffic``) check ``LIST_FULL_CNT``,
+model shows what the case is about. These cases and the three control cases
+(``en_traffic``, ``relock_traffic``, ``en_stub_window``) check ``LIST_FULL_CNT``,
 ``FIT_DROP_CNT`` and ``STATUS.KF_SAT`` exactly.
 
 .. list-table::
@@ -455,6 +456,38 @@ model shows what the case is about. These cases and the two control cases
      - Two lanes send 33 stubs: both lanes are ``OVERLONG`` and the tracks are
        the model's for the same stimulus with those two frames removed
      - Passes
+   * - ``kf_saturation``
+     - Five events of one fit each, sent as a track, in which the r-z state
+       saturates: ``x1`` high and low, ``x2`` high and low, and an update
+       whose chi-square gain is shifted left by 8 or more bits. The r-phi
+       stubs lie on a line at q/pT zero, and the radii and z are free, because
+       the stubs' radii need not match ``R_NOM`` and ``Z_WIN``, ``Z0_WIN`` and
+       ``COT_WIN`` are at their maximum. Track ``SAT``, header ``SAT`` and
+       ``STATUS.KF_SAT`` are checked
+     - Passes in ``make top/kf_saturation``, not yet run by ``.ci/run``
+   * - ``en_stub_window``
+     - Every lane full, in consecutive slots. ``CTRL.EN`` is cleared 20 cycles
+       after the headers of slot 11, with 13 stubs and the trailer of every
+       frame still to come, and set again after the frames of slot 16. Slot 11
+       must be sent whole, and slots 12 to 16 discarded and not counted late
+     - Fails (``KNOWN-FAIL``): slot 11 is sent with every lane ``TRUNCATED``,
+       no stub and no track, and every ``LANE_ERR_CNT`` counts it
+   * - ``reset_apb_edges``
+     - ``presetn`` alone in mid-traffic, with a read of ``CHI2_CUT`` whose
+       setup phase is in the first cycle of ``presetn`` low, and a lane header
+       in the first cycle after ``presetn``. The read must complete at the
+       first edge at which the registers are out of reset (``E2`` of the
+       interface specification) and return the reset value. The header must
+       be accepted at that edge and discarded, since ``CTRL.EN`` is 0 after
+       the reset
+     - Passes in ``make top/reset_apb_edges``, not yet run by ``.ci/run``
+   * - ``fit_load_phases``
+     - 12 groups of 8 events of 48 six-layer fits in consecutive slots. Five
+       empty slots between groups unlock the slot timer, and group ``g`` sends
+       its frames ``g`` cycles into the slot, so the events meet every phase
+       of the 96-cycle start calendar. No fit may be dropped (``FIT_DROP_CNT``
+       0)
+     - Passes in ``make top/fit_load_phases``, not yet run by ``.ci/run``
 
 Coverage
 --------
@@ -669,9 +702,16 @@ and the others have not been analysed:
   paths taken when a fit is written for the next event while the comparison
   of the current one ends (``write_next0``, ``write_next1``, ``pair_next``,
   ``to_next``). Not analysed further.
-- ``mtf_kf_update`` (1 branch): one arm of the saturating clamp, which only
-  a saturated value takes. No case saturates the Kalman state (see
-  ``c_saturation`` below).
+- ``mtf_kf_update`` (1 branch): the negative arm of the clamp taken when a
+  left shift overflows, on the line of mutant M11. The saturation segment of
+  ``unit/kf`` drives the largest gain shifts that we found within the job
+  formats: r-phi gains of ``x1`` of 2^33 to 2^34 shifted left by one bit,
+  of both signs, and chi-square gains of up to 2^47 shifted left by 14 bits.
+  ``kf_saturation`` reaches chi-square gains of 2^41 shifted left by 9 bits
+  at the top level. None of them takes either arm. The positive arm is
+  taken only from the random start values, 5 times in every top-level case
+  and once in every ``unit/kf`` run, whatever the stimulus. We found no input
+  that reaches the clamp.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
@@ -719,9 +759,8 @@ The corner cases of the test plan are cover properties in two bound
 checkers, ``mtf_cover_chk`` on ``mtf_top`` and ``mtf_link_cover_chk`` on
 every ``mtf_link_lane``. The counts are those of the merged data, summed
 over the twelve lanes for the lane points. ``c_saturation`` is the cover
-point of ``mtf_kf_cov_chk``. No case saturates the Kalman state, so it is
-listed in ``COV_KNOWN_ZERO`` of the Makefile and prints ``KNOWN-FAIL``. Every
-other point must be hit.
+point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``.
+Every point must be hit.
 
 .. list-table::
    :header-rows: 1
