@@ -774,19 +774,19 @@ Every point must be hit.
      - 43
    * - ``c_phi_edge_kept``
      - A track sent with phi0 within one bin of the owned range's edge
-     - 1,273
+     - 1,286
    * - ``c_qpt_near_zero``
      - A track sent with ``|QPT|`` below one column
-     - 1,470
+     - 1,484
    * - ``c_qpt_array_edge``
      - A track sent with ``|QPT|`` in the outer column of the array
-     - 325
+     - 352
    * - ``c_overlap_stub``
      - An event stored with a stub from the overlap of two modules
-     - 2,943
+     - 2,986
    * - ``c_cand_cap_full``
      - A candidate set of exactly ``N_CAND`` candidates
-     - 2,006
+     - 2,102
    * - ``c_cand_overflow``
      - A candidate set that overflowed the cap
      - 1,003
@@ -807,7 +807,7 @@ Every point must be hit.
      - 3
    * - ``c_lane_truncated``
      - An event closed with a lane ``TRUNCATED``
-     - 2
+     - 3
    * - ``c_lane_late``
      - A late lane frame counted
      - 28
@@ -819,7 +819,7 @@ Every point must be hit.
      - 5
    * - ``c_track_cap``
      - More selected tracks than ``N_TRACK``
-     - 1,041
+     - 1,137
    * - ``c_truncated_frame``
      - A frame truncated under back-pressure
      - 25
@@ -834,7 +834,7 @@ Every point must be hit.
      - 2
    * - ``c_reset_registers``
      - ``presetn`` alone falls with events in flight
-     - 1
+     - 2
    * - ``c_reset_both``
      - Both resets fall together with events in flight
      - 1
@@ -843,10 +843,10 @@ Every point must be hit.
      - 3
    * - ``c_abort_trailer``
      - An abort trailer sent
-     - 3
+     - 4
    * - ``c_saturation``
      - A Kalman state saturated (``mtf_kf_cov_chk``)
-     - 0
+     - 39
    * - ``c_lane_id_bad``
      - A header with another lane's ID
      - 1
@@ -879,7 +879,7 @@ Every point must be hit.
      - 1
    * - ``c_close_ok``
      - Lane status ``OK`` at close
-     - 47,967
+     - 49,695
    * - ``c_close_missing``
      - Lane status ``MISSING`` at close
      - 60
@@ -897,7 +897,7 @@ Every point must be hit.
      - 3
    * - ``c_close_truncated``
      - Lane status ``TRUNCATED`` at close
-     - 2
+     - 14
 
 Formal
 ------
