@@ -704,14 +704,14 @@ and the others have not been analysed:
   ``to_next``). Not analysed further.
 - ``mtf_kf_update`` (1 branch): the negative arm of the clamp taken when a
   left shift overflows, on the line of mutant M11. The saturation segment of
-  ``unit/kf`` drives the largest gain shifts that we found within the job
-  formats: r-phi gains of ``x1`` of 2^33 to 2^34 shifted left by one bit,
-  of both signs, and chi-square gains of up to 2^47 shifted left by 14 bits.
-  ``kf_saturation`` reaches chi-square gains of 2^41 shifted left by 9 bits
-  at the top level. None of them takes either arm. The positive arm is
-  taken only from the random start values, 5 times in every top-level case
-  and once in every ``unit/kf`` run, whatever the stimulus. We found no input
-  that reaches the clamp.
+  ``unit/kf`` drives the largest gain shifts that a hill climb on the model
+  found within the job formats: r-phi gains of ``x1`` of up to 2^34 shifted
+  left by up to 2 bits, of both signs, and chi-square gains of up to 2^47
+  shifted left by up to 16 bits. ``kf_saturation`` reaches chi-square gains
+  of 2^41 shifted left by 9 bits at the top level. None of them takes either
+  arm. The positive arm is taken only from the random start values, 5 times
+  in every top-level case and at most once in a unit run, whatever the
+  stimulus. We found no input that reaches the clamp.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
@@ -846,7 +846,7 @@ Every point must be hit.
      - 4
    * - ``c_saturation``
      - A Kalman state saturated (``mtf_kf_cov_chk``)
-     - 39
+     - 43
    * - ``c_lane_id_bad``
      - A header with another lane's ID
      - 1

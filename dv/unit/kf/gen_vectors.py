@@ -298,12 +298,24 @@ def rphi_shift_job(rng, cfg):
                        bin=rng.randrange(fmt.N_BIN), cot=0, z0=0, stubs=stubs)
 
 
+# The largest r-phi gain terms that a hill climb on the model found, as (column,
+# bin, [(r, phi) per layer]): an x1 gain of 2^34 shifted left by 2 bits, and a
+# chi-square gain of 2^47 shifted left by 16 bits.
+EXTREME_JOBS = [
+    (25, 47, [(1, -253233), (25, -524287), (26, -524287), (53, 524287), (729, -196623),
+              (1268, 200702)]),
+    (13, 7, [(30529, 69629), (30532, -523473), (31103, -524287), (31103, -524287),
+             (31106, -524287), (31106, 524287)]),
+]
+
+
 def saturation_segment(rng, tries=20000):
     """One fit per goal of the top-level case kf_saturation: the r-z x1 and x2
     saturating high and low, and a chi-square gain shifted far left. Two more
     fits have an r-phi gain of x1 or x2 shifted left, one positive and one
-    negative, from stubs that span the whole phi range. With the two layers of
-    MTF_SMALL only the x1 goals are reached, so that size takes those two."""
+    negative, from stubs that span the whole phi range, and the EXTREME_JOBS
+    follow. With the two layers of MTF_SMALL only the x1 goals are reached, so
+    that size takes those two."""
     import case_stim
     import mtf_fit
 
@@ -320,6 +332,14 @@ def saturation_segment(rng, tries=20000):
                 break
         else:
             raise SystemExit(f"gen_vectors: no fit reaches '{goal}'")
+    if not fmt.SMALL:
+        from mtf_front import ListStub
+
+        for col, bin_index, points in EXTREME_JOBS:
+            stubs = [ListStub(lane_sel=0, slot=layer, phi=phi, r=r, z=0)
+                     for layer, (r, phi) in enumerate(points)]
+            seg.add_event(rng, [[mtf_fit.Job(rank=0, comb=0, col=col, bin=bin_index, cot=0, z0=0,
+                                             stubs=stubs)]])
     return seg
 
 
