@@ -481,6 +481,12 @@ model shows what the case is about. These cases and the three control cases
        be accepted at that edge and discarded, since ``CTRL.EN`` is 0 after
        the reset
      - Passes in ``make top/reset_apb_edges``, not yet run by ``.ci/run``
+   * - ``reset_apb_write``
+     - As ``reset_apb_edges``, with a write of 300 to ``CHI2_CUT`` in place of
+       the read. The write must complete at the same edge and take effect on
+       the reset registers, so ``CHI2_CUT`` reads 300 and every other
+       register its reset value
+     - Passes in ``make top/reset_apb_write``, not yet run by ``.ci/run``
    * - ``fit_load_phases``
      - 12 groups of 8 events of 48 six-layer fits in consecutive slots. Five
        empty slots between groups unlock the slot timer, and group ``g`` sends

@@ -46,6 +46,7 @@ TOP_CASES += reset_both
 TOP_CASES += kf_saturation
 TOP_CASES += en_stub_window
 TOP_CASES += reset_apb_edges
+TOP_CASES += reset_apb_write
 TOP_CASES += fit_load_phases
 
 # SMALL CONFIGURATION

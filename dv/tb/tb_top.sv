@@ -12,6 +12,7 @@ module tb_top;
   localparam integer DRAIN_CYCLES = 2000;
   localparam integer IRQ_DELAY = 2;  // register write to irq, cycles
   localparam integer RUN_MARGIN = 20000;
+  localparam logic [31:0] HELD_CHI2_CUT = 300;  // written across presetn in reset_apb_write
 
   typedef enum int {
     RESET_DATAPATH,
@@ -921,8 +922,10 @@ module tb_top;
     int target;
     int unsigned table_addr;
     bit edges;
+    bit held_write;
     lane_beat_t lone_header;
-    edges = case_name == "reset_apb_edges";
+    held_write = case_name == "reset_apb_write";
+    edges = case_name == "reset_apb_edges" || held_write;
     pre = new;
     post = new;
     if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
@@ -964,12 +967,13 @@ module tb_top;
     if (kind != RESET_REGISTERS) rst_n = 1'b0;
     lane_flush = '{default: 1'b1};
     if (edges) begin
-      // Register read whose setup phase is in the first cycle with presetn low
+      // Register access whose setup phase is in the first cycle with presetn low
       table_done = 1'b0;
       fork
         begin
           apb.allow_wait = 1'b1;
-          apb.read(REG_CHI2_CUT, table_data);
+          if (held_write) apb.write(REG_CHI2_CUT, HELD_CHI2_CUT);
+          else apb.read(REG_CHI2_CUT, table_data);
           apb.allow_wait = 1'b0;
           table_done = 1'b1;
         end
@@ -989,7 +993,7 @@ module tb_top;
     release_edge = low_edge + RESET_CYCLES;
 
     if (edges) begin
-      // The read held through the reset, and a lone header on lane 0 in the
+      // The access held through the reset, and a lone header on lane 0 in the
       // first cycle with presetn high, which CTRL.EN at 0 discards
       wait_until(release_edge - 1);
       lone_header.cycle = release_edge;
@@ -1002,18 +1006,26 @@ module tb_top;
       presetn = 1'b1;
       sink_hold = 1'b0;
       while (!table_done && !verdict_done) @(negedge clk);
-      if (table_data !== reg_info(REG_CHI2_CUT).reset_value)
+      if (!held_write && table_data !== reg_info(REG_CHI2_CUT).reset_value)
         error($sformatf("CHI2_CUT read across presetn returns 0x%08h, expected 0x%08h", table_data,
                         reg_info(REG_CHI2_CUT).reset_value));
       if (apb.done_cycle != release_edge + RESET_SYNC_CYCLES)
-        error($sformatf("APB read held through presetn completed in cycle %0d, expected %0d",
+        error($sformatf("APB access held through presetn completed in cycle %0d, expected %0d",
                         apb.done_cycle, release_edge + RESET_SYNC_CYCLES));
+      note($sformatf("CHI2_CUT %s held through presetn completed in cycle %0d",
+                     choose(held_write, "write", "read"), apb.done_cycle));
       wait_until(release_edge + RESET_SYNC_CYCLES + 1);
       drain_logs();
       if (lane_watch || lane_watch_seen != release_edge + RESET_SYNC_CYCLES)
         error($sformatf("lane beat after presetn rose accepted in cycle %0d, expected %0d",
                         lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
       lane_watch = 1'b0;
+      note($sformatf("lone header after presetn accepted in cycle %0d", lane_watch_seen));
+      if (held_write) begin
+        // The write lands on the reset registers, so the reset value is put back
+        reg_expect(REG_CHI2_CUT, HELD_CHI2_CUT, " after a write held through presetn");
+        reg_write(REG_CHI2_CUT, reg_info(REG_CHI2_CUT).reset_value);
+      end
       check_register_reset();
       apply_config(pre, 1'b1);
       first_slot = cycle + CONFIG_GAP;
@@ -1400,7 +1412,7 @@ module tb_top;
     if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
         && case_name != "reset_dp"
         && case_name != "reset_mid_frame" && case_name != "reset_apb"
-        && case_name != "reset_apb_edges"
+        && case_name != "reset_apb_edges" && case_name != "reset_apb_write"
         && case_name != "reset_both") begin
       error($sformatf("unknown case %s", case_name));
       return;
@@ -1419,6 +1431,7 @@ module tb_top;
     else if (case_name == "reset_mid_frame") run_reset(RESET_MID_FRAME);
     else if (case_name == "reset_apb") run_reset(RESET_REGISTERS);
     else if (case_name == "reset_apb_edges") run_reset(RESET_REGISTERS);
+    else if (case_name == "reset_apb_write") run_reset(RESET_REGISTERS);
     else if (case_name == "reset_both") run_reset(RESET_BOTH);
     else run_stim_case();
   endtask
