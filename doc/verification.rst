@@ -780,16 +780,16 @@ Every point must be hit.
      - 43
    * - ``c_phi_edge_kept``
      - A track sent with phi0 within one bin of the owned range's edge
-     - 1,286
+     - 1,292
    * - ``c_qpt_near_zero``
      - A track sent with ``|QPT|`` below one column
-     - 1,484
+     - 1,491
    * - ``c_qpt_array_edge``
      - A track sent with ``|QPT|`` in the outer column of the array
-     - 352
+     - 358
    * - ``c_overlap_stub``
      - An event stored with a stub from the overlap of two modules
-     - 2,986
+     - 3,013
    * - ``c_cand_cap_full``
      - A candidate set of exactly ``N_CAND`` candidates
      - 2,102
@@ -840,7 +840,7 @@ Every point must be hit.
      - 2
    * - ``c_reset_registers``
      - ``presetn`` alone falls with events in flight
-     - 2
+     - 3
    * - ``c_reset_both``
      - Both resets fall together with events in flight
      - 1
@@ -849,7 +849,7 @@ Every point must be hit.
      - 3
    * - ``c_abort_trailer``
      - An abort trailer sent
-     - 4
+     - 5
    * - ``c_saturation``
      - A Kalman state saturated (``mtf_kf_cov_chk``)
      - 43
@@ -885,7 +885,7 @@ Every point must be hit.
      - 1
    * - ``c_close_ok``
      - Lane status ``OK`` at close
-     - 49,695
+     - 50,019
    * - ``c_close_missing``
      - Lane status ``MISSING`` at close
      - 60
