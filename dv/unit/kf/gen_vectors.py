@@ -261,7 +261,7 @@ def overload_segment(rng):
     return seg
 
 
-def rz_saturation_job(rng, cfg):
+def rz_saturation_job(rng):
     """r-phi stubs on a line at q/pT zero, r-z stubs drawn freely."""
     import mtf_fit
     from mtf_front import ListStub
@@ -281,7 +281,7 @@ def rz_saturation_job(rng, cfg):
                        z0=rng.randint(-high - 1, high), stubs=stubs)
 
 
-def rphi_shift_job(rng, cfg):
+def rphi_shift_job(rng):
     """r-phi stubs over the whole phi range at radii a few r LSB apart, z at 0."""
     import mtf_fit
     from mtf_front import ListStub
@@ -326,7 +326,7 @@ def saturation_segment(rng, tries=20000):
         goals += [(goal, mtf_fit.RPHI, rphi_shift_job) for goal in case_stim.SHIFT_GOALS]
     for goal, view, make in goals:
         for _ in range(tries):
-            job = make(rng, seg.cfg)
+            job = make(rng)
             if goal in case_stim.sat_goals(case_stim.gain_terms(seg.cfg, job, view)):
                 seg.add_event(rng, [[job]])
                 break
