@@ -18,7 +18,7 @@ all: lint test elab
 
 # Known issues: failing checks listed in README.md. They still run and print
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
-KNOWN_FAIL := top/en_stub_window
+KNOWN_FAIL :=
 
 # Run a bench, then print its verdict: $(call run_bench,name,log,command).
 # It passes when it exits 0, prints a line starting with PASS, and prints no

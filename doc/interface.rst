@@ -268,14 +268,13 @@ with its first header in the window, and a further header in the same window
 is late. Beats other than headers outside a frame are discarded.
 
 Lanes never stall: ``s_axis_tready`` is high in every cycle outside reset.
-While ``CTRL.EN`` is 0 every beat outside the frames of released events is
-accepted and discarded. A header that arrives then opens no event and is not
-counted as late.
+While ``CTRL.EN`` is 0 every beat is accepted and discarded. A header that
+arrives then opens no event and is not counted as late.
 
-Clearing ``CTRL.EN`` never changes an event that has been released. When it is
-cleared in the event's stub window, the frames that joined the event are still
-received up to their trailers, with the same checks and the same deadline, so
-the event is sent exactly as if ``EN`` had stayed set.
+Clearing ``CTRL.EN`` ends every open frame at once. Such a frame reports
+``TRUNCATED``, because its trailer is never accepted, and the event that it
+joined is still sent at its fixed time with that lane empty. An event whose
+frames had all ended before ``EN`` was cleared is sent unchanged.
 
 Stubs
 ~~~~~

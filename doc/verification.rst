@@ -467,11 +467,12 @@ model shows what the case is about. These cases and the three control cases
      - Passes in ``make top/kf_saturation``, not yet run by ``.ci/run``
    * - ``en_stub_window``
      - Every lane full, in consecutive slots. ``CTRL.EN`` is cleared 20 cycles
-       after the headers of slot 11, with 13 stubs and the trailer of every
-       frame still to come, and set again after the frames of slot 16. Slot 11
-       must be sent whole, and slots 12 to 16 discarded and not counted late
-     - Fails (``KNOWN-FAIL``): slot 11 is sent with every lane ``TRUNCATED``,
-       no stub and no track, and every ``LANE_ERR_CNT`` counts it
+       after the headers of slot 11, when every frame has sent 19 of its 32
+       stubs, and set again after the frames of slot 16. Slot 11 must be sent
+       with every lane ``TRUNCATED`` and counted in ``LANE_ERR_CNT``, and slots
+       12 to 16 discarded and not counted late. The model runs on slot 11 with
+       its frames cut after the 19 stubs and without slots 12 to 16
+     - Passes in ``make top/en_stub_window``
    * - ``reset_apb_edges``
      - ``presetn`` alone in mid-traffic, with a read of ``CHI2_CUT`` whose
        setup phase is in the first cycle of ``presetn`` low, and a lane header

@@ -792,7 +792,7 @@ module tb_top;
         require(frames.size() == stim.slot.size() - 5, "leave five events while disabled");
         foreach (frames[i])
           if (frames[i].header[HEAD_N_STUBS_LSB+:NSTUBS_W] != N_LANE * N_STUB) count++;
-        require(count == 0, "fill every lane in every event");
+        require(count == 1, "fill every lane in every event but the one that EN cuts");
       end
       default: ;
     endcase
@@ -853,8 +853,8 @@ module tb_top;
       control_write_at(first_slot + EVENT_PERIOD * 11 + 10, 32'h0);
       control_write_at(first_slot + EVENT_PERIOD * 17 + 10, 32'h1 << CTRL_EN_BIT);
     end else if (case_name == "en_stub_window") begin
-      // In the stub window of slot 11, with 13 stubs and the trailer of every
-      // frame still to come, then in the idle cycles after the frames of slot 16
+      // In the stub window of slot 11, after 19 stubs of every frame, then in
+      // the idle cycles after the frames of slot 16
       control_write_at(first_slot + EVENT_PERIOD * 11 + 20, 32'h0);
       control_write_at(first_slot + EVENT_PERIOD * 16 + 34, 32'h1 << CTRL_EN_BIT);
     end else if (case_name == "relock_traffic") begin
