@@ -929,8 +929,8 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - PASS
      - 42 min
    * - ``event_once``
-     - ``mtf_top`` with ``mtf_kf_update`` and the geometry RAM cut, from the
-       lane and APB ports to the output port. Headers come in tag order,
+     - ``mtf_top`` from the lane and APB ports to the output port, with the
+       datapath cut (see `Inputs and cuts`_). Headers come in tag order,
        each tag the previous one plus one plus the header's ``DROPPED``, and
        count at most ``N_TRACK`` tracks. A frame is a header, its tracks and
        a trailer with ``tlast``, the trailer carries the header's tag and
@@ -940,10 +940,9 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        one frame whose header leaves in cycle ``S + D_OUT`` (not before) with
        the slot's tag and the lane's event and bunch IDs, whose tracks
        follow and whose trailer counts all of them.
-     - abc bmc3, bmc, depth 300 with ``tready`` high (``ready``) and with
-       any ``tready`` (``stall``)
-     - Not decided (see below)
-     - Front end over 30 min, stopped
+     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300, any ``tready``
+     - Not decided: no failure in steps 0 to 291, step 292 not finished
+     - Time-out at 20 min (11 min of CPU), load about 22
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -986,10 +985,15 @@ output, including the reuse of the resource that the proof is about.
   event (last start in cycle 38, drop check in cycle 39) and the arrival of
   the second event's jobs, but not their starts: the earliest comes at step
   44, where the solver slowed to many minutes per step.
-- ``event_once``: the first lane header can come in cycle 8, its slot
-  centre is that cycle and the frame header leaves ``SLOT_START + D_OUT =
-  283`` cycles later, with at most ``N_TRACK`` tracks and the trailer after
-  it. Depth 300 holds the whole frame of the first event.
+- ``event_once``: the first lane header can come in cycle 9 (``CTRL.EN``
+  is set in cycle 7 at the earliest), its slot centre is that cycle and the
+  frame header leaves ``SLOT_START + D_OUT = 283`` cycles later, in cycle
+  292, with at most ``N_TRACK`` tracks and the trailer by cycle 297 while
+  ``tready`` is high. Depth 300 holds the whole frame of the first event
+  and no header of a later event, whose slot centre is at least 36 cycles
+  later. The order of headers, the reuse of the record FIFO and a frame cut
+  by the next due event are therefore not reached by this proof, and are
+  left to the concurrent twin in simulation.
 
 Inputs and cuts
 ~~~~~~~~~~~~~~~
@@ -1025,9 +1029,43 @@ event. These abstractions are used:
 - ``mtf_kf_update`` is read as a black box and cut in ``kf_retire`` and
   ``event_once``, so its outputs are free in every cycle. The engine retires
   from its own ring schedule, so no control passes through it.
-- ``event_once`` also cuts the geometry RAM (``mtf_ram_1p``), so every
-  lookup returns a free word. This covers every table content and every
-  table write, and removes 256 entries of data from the cone.
+- ``event_once`` cuts every datapath of the top and keeps every valid,
+  start, marker, tag, count and timer. A cut net is driven by a free value
+  in every cycle, which includes the value the design computes, so every
+  trace of the design is a trace of the cut model and a pass holds for the
+  design. The cut nets are listed in ``formal/event_once.sby``:
+
+  - ``mtf_ram_1p`` (geometry RAM), ``mtf_rz_seed`` and ``mtf_kf_recip`` are
+    black boxes, like ``mtf_kf_update``.
+  - Stub words after link_rx and after stub_fmt, the replayed stubs of the
+    stub buffer RAMs, and the lane status and stub counts of the record.
+  - The Hough cells handed to the ranking store (kept flags, upper-bin flags
+    and layer counts), so every vote pattern, good-lane mask, threshold and
+    suppression is covered. The ranking store still counts the candidates
+    and flags the overflow.
+  - In stub_collect the candidate records, the stub matches, the list
+    entries and the streamed lists, and in rz_filter the seed chosen for
+    each combination and the job data. The list counts, the candidate
+    stream and the job valid bits stay.
+  - The pending job data in mtf_kf and the fitted tracks, and in track_sel
+    the keys and comparisons of every fit (chi-square cut, ownership,
+    duplicates, order). The event membership count, the deadline timer, the
+    track-set claims and releases and the popcount of kept fits stay.
+  - The track beat that mtf_out reads from track_sel.
+
+  The scheduling is untouched: the slot timer, the lane framing and the ID
+  vote of link_rx, the bank states of the stub buffer, the readout
+  sequencer, the collect and rz_filter pipelines, the start calendar, the
+  pending FIFO pointers and the ring schedule of the engines, the event
+  queues of mtf_kf and track_sel, and the record FIFO, due queue and frame
+  state of mtf_out. A cut can only make the counts of candidates, jobs,
+  fits and tracks free within the ranges that this logic allows.
+- ``event_once`` resolves the undefined defaults of the elaborated
+  processes with ``opt_expr -mux_undef``, as ``opt -full`` does in the
+  standard SymbiYosys flow, before it maps the design to gates. Left as free
+  values they added about 2,500 solver inputs per cycle. ABC then merges
+  the registers that it proves equivalent (``scorr``) before the bounded
+  run.
 - ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
   the window-valid bit and the overlap bit) with the stored one, which keeps
   the other RAM bits out of the proof. The RAM stores every bit alike.
@@ -1086,18 +1124,46 @@ likely holds without its drop branch being exercised. The planted checks of ``st
 fill during a replay, the reuse of a bank by the fourth event at step 110
 and a replayed stub with data) and of ``ht_readout_once`` (a full candidate
 set of the third event) date from before the small configuration had two
-layers and were not run again. No planted check was run for ``event_once``.
+layers and were not run again.
+
+For ``event_once`` a copy of the wrapper with probe assertions in place of
+the properties was run with ``bmc3 -a``, which reports the first step at
+which each probe fails. ``CTRL.EN`` can be set at step 7, and the first lane
+header and the pick of the tracked event come at step 9. The markers of that
+event follow at the steps of the slot schedule: ``raw_start`` at 22, the
+record at 64, the candidates at 98, the rz_filter marker at 144 and the
+Kalman marker at 181, so the cuts leave the event chain reachable. The
+probes of the selection result, of the first output beat and of a tracked
+header on time could not be reached within the time given to the run, so
+the proof has no vacuity check at its output.
 
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``event_once`` has not been decided. With the first script the Yosys
-  front end had not finished after 50 minutes on the whole small top (about
-  160,000 cells after mapping, before the cone was cut), and the run was
-  stopped before the solver started. The script now cuts the cone before
-  and after mapping and runs no other optimization. That run was still
-  splitting nets after 30 minutes and was stopped as well. Until the proof
-  passes, ``make formal`` fails on it.
+- ``event_once`` is not decided at depth 300. With the cuts the front end
+  takes under 2 minutes, and the cone is about 2,900 flops and 38,000 gates
+  with 4,300 free inputs per step. In ``make formal/event_once`` the solver
+  found no failure in steps 0 to 291, which hold the event chain of the
+  first event up to its selection result, 13 minutes after the start. Step
+  292 is the first in which a header can leave, and it had not finished 7
+  minutes later, when the time-out of 20 minutes ended the run (11 minutes
+  of CPU in all, at a load of about 22). With ``tready`` held high step 292
+  did not finish in 7 minutes either. ``make formal`` fails on the proof,
+  and the frame of the first event, with every output property, is not
+  checked by it. These attempts did not decide it either:
+
+  - ``bmc3`` without ``scorr`` did not finish step 263 in 3 minutes. Before
+    the undefined defaults were resolved it reached step 289 in 17 minutes
+    with ``tready`` held high.
+  - Helper lemmas that tie the marker of every stage to the slot grid,
+    asserted and used as facts in the later steps, made every step from
+    about 50 on cost more than 10 s. ``smtbmc`` with yices, which takes
+    checked assertions as facts by itself, took 10 s per step by step 45
+    with the same lemmas.
+  - ``abc pdr`` proved ``track_in_frame``, ``trailer_in_frame``,
+    ``trailer_last`` and ``trailer_count`` for every reachable state of the
+    cut model in 13 minutes and had not proved the other ten when it was
+    stopped.
 - ``ht_readout_once`` passed in 3 minutes while the small configuration had
   one layer. Since the merge of two layers (one lane each) it takes
   42 minutes on the loaded machine, likely because a cell can now count two

@@ -1,32 +1,74 @@
-[tasks]
-ready
-stall
-
 [options]
 mode bmc
-ready: depth 300
-stall: depth 300
+depth 300
 
 [engines]
-abc bmc3
+abc scorr; dc2; bmc3
 
 [script]
-ready: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p -G READY_HIGH=1 --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v  event_once_prop.sv
-stall: read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v  event_once_prop.sv
+read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p --blackboxed-module mtf_rz_seed --blackboxed-module mtf_kf_recip --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v event_once_prop.sv
 hierarchy -top event_once_prop
+
+# Stub words after link_rx and stub_fmt
+cutpoint w:u_dut.u_link_rx.g_lane[*].u_lane.raw_stub_reg
+cutpoint w:u_dut.u_stub_fmt.fs_stub_reg
+
+# Replayed stubs and the record fields that are not in the properties
+cutpoint w:u_dut.u_stub_buf.g_lane[*].u_ram.g_flops.rdata_reg
+cutpoint w:u_dut.u_stub_buf.rec_status_reg
+cutpoint w:u_dut.u_stub_buf.rec_n_stubs_reg
+cutpoint w:u_dut.u_stub_buf.rec_n_drop_reg
+cutpoint w:u_dut.u_stub_buf.rec_n_ovl_reg
+cutpoint w:u_dut.u_out.rec_status_reg
+
+# Hough cells handed to the ranking store
+cutpoint w:u_dut.u_ht.u_readout.pick_kept_reg
+cutpoint w:u_dut.u_ht.u_readout.pick_odd_reg
+cutpoint w:u_dut.u_ht.u_readout.pick_count_reg
+
+# Candidate records, matches and lists
+cutpoint w:u_dut.u_stub_collect.g_cand[*].u_cand.record_reg
+cutpoint w:u_dut.u_stub_collect.g_cand[*].u_cand.match_next
+cutpoint w:u_dut.u_stub_collect.g_cand[*].u_cand.g_layer[*].g_entry[*].stub_reg
+cutpoint w:u_dut.u_stub_collect.stream_reg
+
+# Seed choice and fit jobs
+cutpoint w:u_dut.u_rz_filter.g_comb[*].chosen
+cutpoint w:u_dut.u_rz_filter.job_data_reg
+cutpoint w:u_dut.u_kf.pend_job_reg
+
+# Fitted tracks and the selection keys and comparisons
+cutpoint w:u_dut.u_kf.res_data_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_data_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_aqpt_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_chi_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_nl_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_pass_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.k_own_reg
+cutpoint w:u_dut.u_track_sel.u_cmp.dup0
+cutpoint w:u_dut.u_track_sel.u_cmp.dup1
+cutpoint w:u_dut.u_track_sel.u_cmp.win0
+cutpoint w:u_dut.u_track_sel.u_cmp.win1
+cutpoint w:u_dut.u_track_sel.u_cmp.less0
+cutpoint w:u_dut.u_track_sel.u_cmp.less1
+cutpoint w:u_dut.u_track_sel.u_cmp.pair_dup
+cutpoint w:u_dut.u_track_sel.u_cmp.pair_win0
+cutpoint w:u_dut.u_track_sel.u_cmp.pair_less
+cutpoint w:u_dut.u_out.trk_rd_data
+
 cutpoint -blackbox
-prep -top event_once_prop
+proc
 async2sync
 flatten
 opt_clean
+opt_expr -mux_undef
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
+opt_clean
 techmap
+opt_clean
 setundef -undriven -anyseq
-setundef -anyseq
 splitnets -driver
-select -set coi t:$check t:$assert %u t:$assume %u %ci*
-delete @coi %n
 opt_clean
 
 [files]

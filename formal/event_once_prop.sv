@@ -1,8 +1,6 @@
 // Formal wrapper for mtf_top: every lane event leaves once, in order, on time, within its frame.
 
-module event_once_prop #(
-    parameter bit READY_HIGH = 1'b0  // tready held high in every cycle
-) (
+module event_once_prop (
     clk,
     s_axis_tdata,
     s_axis_tvalid,
@@ -182,10 +180,6 @@ module event_once_prop #(
   assign trailer_tag = m_axis_tdata[OTRL_TAG_LSB+:TAG_W];
   assign header_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
   assign header_tracks = m_axis_tdata[OHDR_NTRACKS_LSB+:NTRACKS_W];
-
-  always_comb begin
-    if (READY_HIGH) assume (m_axis_tready);
-  end
 
   // FRAMES
   logic frame_open_reg;
