@@ -1132,10 +1132,11 @@ which each probe fails. ``CTRL.EN`` can be set at step 7, and the first lane
 header and the pick of the tracked event come at step 9. The markers of that
 event follow at the steps of the slot schedule: ``raw_start`` at 22, the
 record at 64, the candidates at 98, the rz_filter marker at 144 and the
-Kalman marker at 181, so the cuts leave the event chain reachable. The
-probes of the selection result, of the first output beat and of a tracked
-header on time could not be reached within the time given to the run, so
-the proof has no vacuity check at its output.
+Kalman marker at 181 and the selection result at 288, so the cuts leave
+the event chain reachable. The probes of the first output beat and of a
+tracked header on time were not reached: the run was stopped after 10
+minutes at step 292, the step at which the proof stalls as well. So the
+proof has no vacuity check at its output.
 
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
