@@ -1161,6 +1161,9 @@ Known failures and limits
     about 50 on cost more than 10 s. ``smtbmc`` with yices, which takes
     checked assertions as facts by itself, took 10 s per step by step 45
     with the same lemmas.
+  - Without ``frame_no_gap``, ``tracks_follow`` and ``trailer_follows``
+    step 292 did not finish in 9 minutes either, so the checks of the
+    first header, and not those of its tracks, hold the solver there.
   - ``abc pdr`` proved ``track_in_frame``, ``trailer_in_frame``,
     ``trailer_last`` and ``trailer_count`` for every reachable state of the
     cut model in 13 minutes and had not proved the other ten when it was
