@@ -5,7 +5,7 @@ proc
 opt_clean -purge
 
 [gate]
-read_slang -Ibuild/mutants/M01/rtl build/mutants/M01/rtl/mtf_crc16_64.v --top mtf_crc16_64
+read_slang -Ibuild/mutants/eqy/M01/rtl build/mutants/eqy/M01/rtl/mtf_crc16_64.v --top mtf_crc16_64
 hierarchy -top mtf_crc16_64
 proc
 opt_clean -purge

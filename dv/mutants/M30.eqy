@@ -6,7 +6,7 @@ proc
 opt_clean -purge
 
 [gate]
-read_slang -Ibuild/mutants/M30/rtl build/mutants/M30/rtl/mtf_track_sel_rank.v build/mutants/M30/rtl/mtf_track_sel_popcount.v --top mtf_track_sel_rank --blackboxed-module mtf_track_sel_popcount
+read_slang -Ibuild/mutants/eqy/M30/rtl build/mutants/eqy/M30/rtl/mtf_track_sel_rank.v build/mutants/eqy/M30/rtl/mtf_track_sel_popcount.v --top mtf_track_sel_rank --blackboxed-module mtf_track_sel_popcount
 hierarchy -top mtf_track_sel_rank
 proc
 opt_clean -purge

@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import csv
 import io
+import itertools
 import os
 import re
 import shutil
@@ -12,13 +13,15 @@ import time
 
 TABLE = "dv/mutants/table.rst"
 ROOT = "build/mutants"
+SHARED = f"{ROOT}/shared"
 CASE_DIR = "build/tb/cases"
 KF_VECTORS = f"{ROOT}/kf_vectors.txt"
 
 # Every bench is built without module inlining and without the DFG pass, so
-# that a mutant changes only the C++ of its own module and ccache compiles
-# nothing else. DFG numbers its temporaries across the whole design, and the
-# false loops it removes from the layer sums only cost speed (UNOPTFLAT).
+# that a change to one module changes only the C++ of that module and ccache
+# compiles nothing else. DFG numbers its temporaries across the whole design,
+# and the false loops it removes from the layer sums only cost speed
+# (UNOPTFLAT).
 VERILATE = ["--main", "--exe", "--timing", "--assert", "--x-assign", "unique", "--x-initial",
             "unique", "-Irtl", "syn/lint.vlt", "-fno-inline", "-fno-dfg", "-Wno-UNOPTFLAT"]
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
@@ -27,6 +30,7 @@ BENCH = {
     "kf": ["-Idv/unit/kf", "--top-module", "tb_kf", "-o", "Vtb_kf", "-f", "dv/unit/kf/kf.f"],
     "ht": ["-Idv/unit/ht", "--top-module", "tb_ht", "-o", "Vtb_ht", "-f", "dv/unit/ht/ht.f"],
 }
+SELECT = "mutant_id"
 
 
 # TABLE
@@ -63,57 +67,227 @@ def place(row, lines):
     return found[0]
 
 
-# BUILD AND RUN
-def tree(name, rows):
-    """build/mutants/<name>/ holds a copy of rtl/ with the mutant applied, so
-    the generated C++ names the same source paths as the unchanged build."""
-    work = os.path.join(ROOT, name)
+def number(row):
+    return int(row["id"][1:])
+
+
+# COPIES OF RTL
+def copy_tree(name, root=ROOT):
+    """<root>/<name>/ holds a fresh copy of rtl/, so that the generated C++
+    names the same source paths in every copy."""
+    work = os.path.join(root, name)
     shutil.rmtree(os.path.join(work, "rtl"), ignore_errors=True)
     os.makedirs(work, exist_ok=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
     for link in ("dv", "syn"):
         path = os.path.join(work, link)
         if not os.path.islink(path):
-            os.symlink(os.path.join("..", "..", "..", link), path)
-    for row in rows:
-        path = os.path.join(work, row["file"])
-        with open(path, encoding="utf-8") as source:
-            lines = source.read().split("\n")
-        index = place(row, lines)
-        if index is None:
-            return work, f"line gone: {row['old']} not found once near line {row['line']}"
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        with open(path, "w", encoding="utf-8") as source:
-            source.write("\n".join(lines))
-        row["placed"] = index + 1
+            os.symlink(os.path.relpath(link, work), path)
+    return work
+
+
+def read_lines(path):
+    with open(path, encoding="utf-8") as source:
+        return source.read().split("\n")
+
+
+def write_lines(path, lines):
+    with open(path, "w", encoding="utf-8") as source:
+        source.write("\n".join(lines))
+
+
+def plant(row, root=ROOT):
+    """The row alone in its own copy, as drawn. Returns the copy and the reason
+    when the line is gone."""
+    work = copy_tree(row["id"], root)
+    path = os.path.join(work, row["file"])
+    lines = read_lines(path)
+    index = place(row, lines)
+    if index is None:
+        return work, f"line gone: {row['old']} not found once near line {row['line']}"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    write_lines(path, lines)
+    row["placed"] = index + 1
     return work, None
 
 
-def build(work, bench, jobs, opt):
-    obj = os.path.join(work, "obj_" + bench)
+def gate_module(work, row):
+    """<copy>/gate/<module>_gate.v: the mutated file with its module renamed, so
+    that a formal miter can hold the product module and the mutant at once."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    lines = read_lines(os.path.join(work, row["file"]))
+    lines = [re.sub(rf"^module {module}\b", f"module {module}_gate", line) for line in lines]
+    os.makedirs(os.path.join(work, "gate"), exist_ok=True)
+    write_lines(os.path.join(work, "gate", f"{module}_gate.v"), lines)
+
+
+def code(line):
+    return re.sub(r"//.*", "", line).strip()
+
+
+IF_HEADER = re.compile(r"^((?:end\s+else\s+)?if\s*)\((.*)\)(\s*begin)?$")
+ASSIGNMENT = re.compile(r"(?<![<>=!])=(?!=)")
+
+
+def selected(row, lines, index):
+    """Start, end and replacement text of the statement that holds the row's
+    line, with the old and the new text behind the row's select."""
+    select = f"{SELECT} == {number(row)}"
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    old = code(line)
+    new = code(row["new"])
+
+    # Condition of an if
+    old_if, new_if = IF_HEADER.match(old), IF_HEADER.match(new)
+    if old_if and new_if and old_if.group(1) == new_if.group(1):
+        text = f"{old_if.group(1)}(({select}) ? ({new_if.group(2)}) : ({old_if.group(2)})){old_if.group(3) or ''}"
+        return index, index, indent + text
+
+    # Continuous assignment or net declaration, over one or more lines
+    start = index
+    while start > 0 and not re.match(r"(assign|wire)\b", code(lines[start])) and \
+            index - start < 4 and not code(lines[start - 1]).endswith((";", "begin", "end")):
+        start -= 1
+    if re.match(r"(assign|wire)\b", code(lines[start])):
+        end = index
+        while not code(lines[end]).endswith(";"):
+            end += 1
+            if end - index > 8 or end == len(lines):
+                raise ValueError("no end of statement")
+        old_text = " ".join(code(text) for text in lines[start:end + 1])
+        new_text = " ".join(code(text) if at != index else new
+                            for at, text in enumerate(lines[start:end + 1], start))
+        parts = []
+        for text in (old_text, new_text):
+            split = ASSIGNMENT.search(text)
+            if not split:
+                raise ValueError("no assignment")
+            parts.append((text[:split.start()].rstrip(), text[split.end():].strip()[:-1].strip()))
+        if parts[0][0] != parts[1][0]:
+            raise ValueError("the left side changes")
+        head = lines[start][:len(lines[start]) - len(lines[start].lstrip())]
+        text = f"{parts[0][0]} = ({select}) ? ({parts[1][1]}) : ({parts[0][1]});"
+        return start, end, head + text
+
+    # One procedural statement
+    before = code(lines[index - 1]) if index > 0 else ""
+    single = re.compile(r"^[^;]+;$")
+    if single.match(old) and single.match(new) and (not before or before.endswith(
+            (";", "begin", "end"))):
+        return index, index, f"{indent}if ({select}) begin {new} end else begin {old} end"
+    raise ValueError("unknown statement form")
+
+
+def plant_shared(rows):
+    """One copy of rtl/ with every row planted behind its own select, which the
+    bench sets with +mutant=<number>. Without it the copy is the product RTL.
+    Returns the rows that could not be placed, with the reason."""
+    work = os.path.join(ROOT, "shared")
+    refused = {}
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    texts = {}
+    for name in os.listdir("rtl"):
+        path = os.path.join("rtl", name)
+        if os.path.isfile(path):
+            with open(path, encoding="utf-8") as source:
+                texts[path] = source.read()
+    for name, file_rows in by_file.items():
+        lines = texts[name].split("\n")
+        edits = []
+        for row in file_rows:
+            index = place(row, lines)
+            try:
+                if index is None:
+                    raise ValueError("line gone")
+                edits.append((*selected(row, lines, index), row))
+            except ValueError as error:
+                refused[row["id"]] = str(error)
+        edits.sort(key=lambda edit: edit[0], reverse=True)
+        for (start, end, text, row), below in zip(edits, edits[1:] + [None]):
+            if below and below[1] >= start:
+                refused[row["id"]] = f"statement shared with {below[3]['id']}"
+                continue
+            lines[start:end + 1] = [text]
+        module = next(at for at, line in enumerate(lines) if line.startswith("module "))
+        ports = next(at for at in range(module, len(lines)) if lines[at].strip() == ");")
+        lines[ports + 1:ports + 1] = [
+            f"  integer {SELECT};",
+            f"  initial if (!$value$plusargs(\"mutant=%d\", {SELECT})) {SELECT} = 0;"]
+        texts[name] = "\n".join(lines)
+
+    # Files are written only when they change, so that Verilator can skip an
+    # unchanged bench.
+    os.makedirs(os.path.join(work, "rtl"), exist_ok=True)
+    for name in set(os.listdir(os.path.join(work, "rtl"))) - {
+            os.path.basename(path) for path in texts}:
+        os.remove(os.path.join(work, "rtl", name))
+    for path, text in texts.items():
+        target = os.path.join(work, path)
+        if not os.path.exists(target) or read_lines(target) != text.split("\n"):
+            with open(target, "w", encoding="utf-8") as source:
+                source.write(text)
+    for link in ("dv", "syn"):
+        if not os.path.islink(os.path.join(work, link)):
+            os.symlink(os.path.relpath(link, work), os.path.join(work, link))
+    return work, refused
+
+
+# BUILD AND RUN
+def front_end(row):
+    """Verilator's front end on the row's own copy, with the module of its file
+    as top. A mutant that it refuses does not build."""
+    work, gone = plant(row)
+    if gone:
+        return gone
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    log = os.path.join(work, "front_end.log")
+    with open(log, "w", encoding="utf-8") as out:
+        rc = subprocess.run(["verilator", "--lint-only", *VERILATE[2:], "--top-module", module,
+                             "-f", "rtl/mtf_top.f"], cwd=work, stdout=out,
+                            stderr=subprocess.STDOUT).returncode
+    if rc == 0:
+        return None
+    with open(log, encoding="utf-8", errors="replace") as text:
+        first = re.search(r"^%(Error|Warning)-?(\w*)", text.read(), re.M)
+    return f"does not build ({first.group(2) or first.group(1) if first else f'exit {rc}'})"
+
+
+def verilate(work, bench):
     log = os.path.join(work, f"build_{bench}.log")
     with open(log, "w", encoding="utf-8") as out:
-        rc = subprocess.run(["verilator", *VERILATE, "-Mdir", "obj_" + bench, *BENCH[bench]],
+        rc = subprocess.run(["verilator", *VERILATE, "--skip-identical", "-Mdir", "obj_" + bench,
+                             *BENCH[bench]],
                             cwd=work, stdout=out, stderr=subprocess.STDOUT).returncode
-        if rc == 0:
-            out.flush()
-            make = ["make", "-C", obj, "-f", f"Vtb_{bench}.mk", f"-j{jobs}", f"OPT_FAST={opt}",
-                    "OPT_SLOW=-O0", f"Vtb_{bench}"]
-            rc = subprocess.run(make, stdout=out, stderr=subprocess.STDOUT,
-                                env=dict(os.environ, OBJCACHE="ccache")).returncode
     return rc == 0, log
 
 
-def command(work, bench, test):
-    binary = os.path.join(work, "obj_" + bench, "Vtb_" + bench)
+def compile_bench(work, bench, jobs, opt):
+    obj = os.path.join(work, "obj_" + bench)
+    log = os.path.join(work, f"build_{bench}.log")
+    with open(log, "a", encoding="utf-8") as out:
+        make = ["make", "-C", obj, "-f", f"Vtb_{bench}.mk", f"-j{jobs}", f"OPT_FAST={opt}",
+                "OPT_SLOW=-O0", f"Vtb_{bench}"]
+        cache = {"OBJCACHE": "ccache"} if shutil.which("ccache") else {}
+        rc = subprocess.run(make, stdout=out, stderr=subprocess.STDOUT,
+                            env=dict(os.environ, **cache)).returncode
+    return rc == 0, log
+
+
+def command(bench, test, row):
+    binary = os.path.join(SHARED, "obj_" + bench, "Vtb_" + bench)
+    select = [f"+mutant={number(row)}"] if row else []
+    name = row["id"] if row else "base"
     if bench == "kf":
-        return [binary, *SIM_ARGS, f"+vectors={KF_VECTORS}"]
+        return [binary, *SIM_ARGS, *select, f"+vectors={KF_VECTORS}"]
     if bench == "ht":
-        return [binary, *SIM_ARGS]
+        return [binary, *SIM_ARGS, *select]
     case = test.split("/")[1]
-    return [binary, *SIM_ARGS, f"+case={case}", f"+stim={CASE_DIR}/{case}/stim.hex",
-            f"+out={work}/{case}_tracks.out"]
+    return [binary, *SIM_ARGS, *select, f"+case={case}", f"+stim={CASE_DIR}/{case}/stim.hex",
+            f"+out={ROOT}/runs/{name}_{case}_tracks.out"]
 
 
 def verdict(log_path, rc, timed_out):
@@ -133,13 +307,14 @@ def verdict(log_path, rc, timed_out):
     return False, "passed"
 
 
-def run_test(work, bench, test, limit):
-    log = os.path.join(work, "run_" + test.replace("/", "_") + ".log")
+def run_test(test, row, limit):
+    name = row["id"] if row else "base"
+    log = os.path.join(ROOT, "runs", f"{name}_{test.replace('/', '_')}.log")
     start = time.time()
     with open(log, "w", encoding="utf-8") as out:
         try:
-            rc = subprocess.run(command(work, bench, test), stdout=out, stderr=subprocess.STDOUT,
-                                timeout=limit).returncode
+            rc = subprocess.run(command(bench_of(test), test, row), stdout=out,
+                                stderr=subprocess.STDOUT, timeout=limit).returncode
             timed_out = False
         except subprocess.TimeoutExpired:
             rc, timed_out = None, True
@@ -152,50 +327,76 @@ def bench_of(test):
 
 
 def mutant(row, args):
-    start = time.time()
-    work, gone = tree(row["id"], [row])
-    if gone:
-        return row, "left", gone, time.time() - start
-    ok, log = build(work, bench_of(row["test"]), args.build_jobs, args.opt)
-    if not ok:
-        return row, "left", f"does not build (see {log})", time.time() - start
-    failed, reason, log, _ = run_test(work, bench_of(row["test"]), row["test"], args.timeout)
+    failed, reason, log, seconds = run_test(row["test"], row, args.timeout)
     if failed is None:
-        return row, "undecided", f"{reason} (see {log})", time.time() - start
+        return "undecided", f"{reason} (see {log})", seconds
     if failed:
-        return row, "killed", f"killed by {row['test']}: {reason}", time.time() - start
-    return row, "survived", f"survived {row['test']} (see {log})", time.time() - start
+        return "killed", f"killed by {row['test']}: {reason}", seconds
+    return "survived", f"survived {row['test']} (see {log})", seconds
 
 
 # PREPARATION
-def prepare(rows, args):
-    """Stimulus of every named case, kf vectors, and an unchanged build of each
-    bench whose named tests must pass, so that a kill means something."""
-    cases = sorted({row["test"] for row in rows if row["test"].startswith("top/")})
-    targets = [f"{CASE_DIR}/{test.split('/')[1]}/gen.ok" for test in cases]
-    if targets and subprocess.run(["make", f"-j{args.jobs}", *targets]).returncode != 0:
-        sys.exit("FAIL mutants (stimulus generation)")
-    if any(bench_of(row["test"]) == "kf" for row in rows) and not os.path.exists(KF_VECTORS):
+def step(text, start):
+    print(f"{text} in {time.time() - start:.0f} s", flush=True)
+    return time.time()
+
+
+def inputs(tests, jobs):
+    """Stimulus of every named case and the kf vectors, or the reason they
+    failed."""
+    cases = sorted({test.split("/")[1] for test in tests if test.startswith("top/")})
+    targets = [f"{CASE_DIR}/{case}/gen.ok" for case in cases]
+    if targets and subprocess.run(["make", f"-j{jobs}", *targets]).returncode != 0:
+        return "stimulus generation"
+    if any(bench_of(test) == "kf" for test in tests) and not os.path.exists(KF_VECTORS):
         if subprocess.run([sys.executable, "dv/unit/kf/gen_vectors.py", "--out",
                            KF_VECTORS]).returncode != 0:
-            sys.exit("FAIL mutants (kf vectors)")
-    benches = sorted({bench_of(row["test"]) for row in rows})
-    tests = sorted({row["test"] for row in rows})
-    print(f"unchanged builds of {', '.join(benches)}", flush=True)
-    work = tree("base", [])[0]
-    with concurrent.futures.ThreadPoolExecutor(len(benches)) as pool:
-        built = dict(zip(benches, pool.map(
-            lambda bench: build(work, bench, args.base_jobs, args.opt), benches)))
-    for bench, (ok, log) in built.items():
-        if not ok:
-            sys.exit(f"FAIL mutants (unchanged {bench} bench does not build, see {log})")
+            return "kf vectors"
+    return None
+
+
+def prepare(rows, tests, args):
+    """Every row of the table in its own copy through Verilator's front end,
+    the shared copy with every row that builds, the benches of the tests, and
+    the tests on that copy without a select, which must pass so that a kill
+    means something. The stimulus and vectors are written meanwhile. Returns
+    the rows that left and those that could not be planted."""
+    start = time.time()
+    os.makedirs(os.path.join(ROOT, "runs"), exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(1) as side:
+        written = side.submit(inputs, tests, max(1, args.jobs // 2))
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            left = {row["id"]: reason for row, reason in zip(rows, pool.map(front_end, rows))
+                    if reason}
+        start = step(f"front end of {len(rows)} rows, {len(left)} refused", start)
+
+        work, refused = plant_shared([row for row in rows if row["id"] not in left])
+        for name, reason in refused.items():
+            print(f"FAIL mutants/{name} (cannot be planted behind its select: {reason})",
+                  flush=True)
+        benches = sorted({bench_of(test) for test in tests})
+        with concurrent.futures.ThreadPoolExecutor(len(benches)) as pool:
+            made = dict(zip(benches, pool.map(lambda bench: verilate(work, bench), benches)))
+        for bench in sorted(benches, key=lambda bench: bench != "top"):
+            if made[bench][0]:
+                made[bench] = compile_bench(work, bench, args.build_jobs, args.opt)
+            if not made[bench][0]:
+                sys.exit(f"FAIL mutants (shared {bench} bench does not build, see "
+                         f"{made[bench][1]})")
+        start = step(f"shared build of {', '.join(benches)}", start)
+        failed = written.result()
+        if failed:
+            sys.exit(f"FAIL mutants ({failed})")
+        start = step("stimulus and vectors", start)
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = pool.map(lambda test: (test, run_test(f"{ROOT}/base", bench_of(test), test,
-                                                        args.timeout)), tests)
+        results = pool.map(lambda test: (test, run_test(test, None, args.timeout)), sorted(tests))
         for test, (failed, reason, log, seconds) in results:
             if failed is not False:
                 sys.exit(f"FAIL mutants ({test} fails without a mutant: {reason}, see {log})")
-            print(f"PASS {test} unchanged ({seconds:.0f} s)", flush=True)
+            print(f"unchanged {test} passes ({seconds:.0f} s)", flush=True)
+    step("unchanged tests", start)
+    return left, refused
 
 
 # RESULT
@@ -209,26 +410,21 @@ def expected(row):
     return "not run"
 
 
-def try_tests(rows, args):
+def try_tests(table, rows, args):
     """Runs other tests of one bench on the selected rows, to find a test that
-    kills a survivor. The unchanged bench must pass them first."""
+    kills a survivor or a shorter one that kills a row. The shared bench must
+    pass them without a mutant first."""
     bench = bench_of(args.tries[0])
     if any(bench_of(test) != bench for test in args.tries):
         sys.exit("FAIL mutants (--try takes tests of one bench)")
-    trial = [dict(row, test=test) for row in rows[:1] for test in args.tries]
-    prepare(trial, args)
-    for row in rows:
-        work, gone = tree(row["id"], [row])
-        if gone:
-            sys.exit(f"{row['id']}: {gone}")
-        ok, log = build(work, bench, args.build_jobs, args.opt)
-        if not ok:
-            sys.exit(f"{row['id']}: does not build (see {log})")
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for test, (failed, reason, log, seconds) in zip(args.tries, pool.map(
-                    lambda test: run_test(work, bench, test, args.timeout), args.tries)):
-                outcome = {True: "killed", False: "survived", None: "undecided"}[failed]
-                print(f"{row['id']} {test}: {outcome} ({reason}, {seconds:.0f} s)", flush=True)
+    left, refused = prepare(table, set(args.tries), args)
+    live = [row for row in rows if row["id"] not in left and row["id"] not in refused]
+    jobs = [(row, test) for row in live for test in args.tries]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for (row, test), (failed, reason, log, seconds) in zip(jobs, pool.map(
+                lambda job: run_test(job[1], job[0], args.timeout), jobs)):
+            outcome = {True: "killed", False: "survived", None: "undecided"}[failed]
+            print(f"{row['id']} {test}: {outcome} ({reason}, {seconds:.0f} s)", flush=True)
 
 
 def record(outcomes):
@@ -260,36 +456,40 @@ def record(outcomes):
 def main():
     parser = argparse.ArgumentParser(description="Runs the deliberate test bugs of the table.")
     parser.add_argument("ids", nargs="*", help="rows to run, all by default")
-    parser.add_argument("--jobs", type=int, default=3, help="mutants at once")
-    parser.add_argument("--build-jobs", type=int, default=2, help="make jobs per mutant")
-    parser.add_argument("--base-jobs", type=int, default=3, help="make jobs per unchanged bench")
+    parser.add_argument("--jobs", type=int, default=3, help="test runs at once")
+    parser.add_argument("--build-jobs", type=int, default=3, help="make jobs of a shared build")
     parser.add_argument("--opt", default="-O1", help="C++ optimization of the evaluation code")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
     parser.add_argument("--results", default=f"{ROOT}/results.csv")
+    parser.add_argument("--known-fail", nargs="*", default=[], metavar="CHECK",
+                        help="checks (mutants/<id>) that print KNOWN-FAIL instead of FAIL")
     parser.add_argument("--plant-only", action="store_true",
-                        help="only write build/mutants/<id>/rtl/ with the mutant planted")
+                        help="only write <copies>/<id>/rtl/ with the mutant planted")
+    parser.add_argument("--copies", default=ROOT, help="directory of the copies of --plant-only")
     parser.add_argument("--try", dest="tries", nargs="+", metavar="TEST",
                         help="run these tests of one bench on each selected row, without a verdict")
     parser.add_argument("--record", action="store_true",
                         help="write the outcomes into the table's result column")
     args = parser.parse_args()
 
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    table = read_table()
+    rows = [row for row in table if not args.ids or row["id"] in args.ids]
     if not rows:
         sys.exit("FAIL mutants (no row selected)")
     if args.plant_only:
         for row in rows:
-            gone = tree(row["id"], [row])[1]
+            work, gone = plant(row, args.copies)
             if gone:
                 sys.exit(f"{row['id']}: {gone}")
+            gate_module(work, row)
             print(f"{row['id']}: planted in {row['file']} line {row['placed']}")
         return
     if args.tries:
-        try_tests(rows, args)
+        try_tests(table, rows, args)
         return
     start = time.time()
-    prepare(rows, args)
-    print(f"prepared in {time.time() - start:.0f} s", flush=True)
+    left, refused = prepare(table, {row["test"] for row in rows}, args)
+    live = [row for row in rows if row["id"] not in left and row["id"] not in refused]
 
     failures = 0
     outcomes = {}
@@ -297,7 +497,10 @@ def main():
             concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         writer = csv.writer(results, lineterminator="\n")
         writer.writerow(["id", "test", "line", "outcome", "detail", "seconds"])
-        for row, outcome, detail, seconds in pool.map(lambda row: mutant(row, args), rows):
+        runs = [pool.submit(lambda row: (row, *mutant(row, args)), row) for row in live]
+        done = [(row, "left", left[row["id"]], 0.0) for row in rows if row["id"] in left]
+        finished = (run.result() for run in concurrent.futures.as_completed(runs))
+        for row, outcome, detail, seconds in itertools.chain(done, finished):
             writer.writerow([row["id"], row["test"], row.get("placed", ""), outcome, detail,
                              f"{seconds:.0f}"])
             results.flush()
@@ -306,12 +509,15 @@ def main():
                                              and recorded in ("equivalent", "waived"))
             good = agrees and outcome in ("killed", "left") or \
                 outcome == "survived" and recorded in ("equivalent", "waived")
-            failures += not good
             outcomes[row["id"]] = (outcome, detail)
             status = "PASS" if good else "FAIL"
+            if not good and f"mutants/{row['id']}" in args.known_fail:
+                status = "KNOWN-FAIL"
+            failures += status == "FAIL"
             note = "" if agrees else f"; table says: {row['result']}"
             print(f"{status} mutants/{row['id']} ({detail}, {seconds:.0f} s{note})", flush=True)
-    print(f"mutants: {len(rows)} rows in {time.time() - start:.0f} s, {failures} not as required",
+    failures += len(refused)
+    print(f"mutants: {len(rows)} rows in {time.time() - start:.0f} s, {failures} failed",
           flush=True)
     if args.record:
         record(outcomes)
