@@ -417,6 +417,7 @@ accuracy:
 MUTANT_JOBS ?= 3
 MUTANT_OPT ?= -O1
 MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
+MUTANT_SBY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.sby))))
 MUTANT_EQY_MEMORY ?= 6000000
 
 # Known issues: survivors without a test that kills them or a proof, listed
@@ -424,7 +425,7 @@ MUTANT_EQY_MEMORY ?= 6000000
 KNOWN_FAIL += mutants/M11 mutants/M28
 
 .PHONY: mutants mutants-run
-mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY))
+mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY)) $(addprefix mutants/sby/,$(MUTANT_SBY))
 
 mutants-run:
 	@mkdir -p build/mutants; \
@@ -448,6 +449,21 @@ mutants/eqy/%:
 	elif [ -n "$(filter mutants/eqy/$*,$(KNOWN_FAIL))" ]; then \
 	  echo "KNOWN-FAIL mutants/eqy/$* (see $$log; listed in README.md)"; \
 	else echo "FAIL mutants/eqy/$* (see $$log)"; tail -n 3 $$log | sed 's/^/  /'; exit 1; fi
+
+# A formal proof about a mutant (dv/mutants/<id>.sby) reads the mutated file
+# with its module renamed <module>_gate, so that it can hold the product
+# module beside it. It passes when every task ends with DONE (PASS).
+mutants/sby/%:
+	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; \
+	if ! $(PYTHON) dv/mutants/run.py --plant-only --copies build/mutants/eqy $* > $$log 2>&1; then \
+	  echo "FAIL mutants/sby/$* (mutant not planted, see $$log)"; exit 1; fi; \
+	(ulimit -v $(MUTANT_EQY_MEMORY); timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(MUTANT_JOBS) \
+	  --prefix build/mutants/eqy/$*/sby dv/mutants/$*.sby) >> $$log 2>&1 || rc=$$?; \
+	status=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $$log | sort -u | tr '\n' ' '); \
+	if [ $$rc -eq 0 ] && [ "$$status" = "PASS " ]; then echo "PASS mutants/sby/$*"; exit 0; fi; \
+	if [ $$rc -eq 124 ]; then why="timeout after $(FORMAL_TIMEOUT) s"; \
+	elif [ -n "$$status" ]; then why="$${status% }"; else why="exit $$rc"; fi; \
+	echo "FAIL mutants/sby/$* ($$why, see $$log)"; exit 1
 
 clean:
 	rm -rf build/lint build/model build/unit build/top build/top_small build/elab build/ci build/cov
