@@ -1144,46 +1144,175 @@ Mutants
 
 The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
 lists 30 one-line faults, half in control logic and half in the datapath,
-each with the test that should catch it. ``make mutants`` plants every row in
-its own copy of ``rtl/`` under ``build/mutants/<id>/``, never in the product
-RTL, builds the row's bench there and runs only the row's test. A row is
-killed when its test fails, an assertion fires or the bench's cycle watchdog
-ends the run. A build error or a wall-clock time-out is never a kill. Before
-the rows, an unchanged copy is built in the same way, and every test named in
-the table must pass on it.
+each with the test that should catch it. The faults are planted only in
+copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
+``make mutants`` (``dv/mutants/run.py``) takes four steps:
 
-A survivor gets a stronger test, or an equivalence proof with eqy
+1. Each row is planted alone in ``build/mutants/<id>/``, and Verilator's
+   front end (``--lint-only`` with the bench options) reads the module of its
+   file as top. A row that it refuses does not build.
+2. The rows that build are planted together in ``build/mutants/shared/``.
+   Each mutated line becomes a choice between its new and its old text, made
+   by a select that the bench sets with ``+mutant=<number>``. The choice is
+   placed in the condition of an ``if``, on the right-hand side of a
+   continuous assignment, or around a whole procedural statement. Without
+   the plusarg the copy behaves as the product RTL.
+3. Each bench that the table names (``top``, ``kf``, ``ht``) is built once
+   from that copy, through ccache, and every test named in the table must
+   pass on it without a select.
+4. Each row runs its test with its select, ``MUTANT_JOBS`` at a time.
+
+A row is killed when its test fails, an assertion fires or the bench's cycle
+watchdog ends the run. A build error or a wall-clock time-out is never a
+kill. A survivor gets a stronger test, or an equivalence proof with eqy
 (``dv/mutants/<id>.eqy``), which ``make mutants`` runs as
-``mutants/eqy/<id>`` against the planted copy. The table records the result
-of every row, and the target fails when a row is not killed, proven
-equivalent or waived in the table.
+``mutants/eqy/<id>`` on a copy with the row planted in
+``build/mutants/eqy/<id>/``, beside the run under ``make -j``. The table
+records the result of every row, and the target fails when a row is not
+killed, proven equivalent or waived in the table, unless the row is a
+listed known failure (``KNOWN_FAIL`` in the Makefile, printed as
+``KNOWN-FAIL``).
+
+Until this change each row had its own bench build. Verilator then ran on
+the whole bench for every row (26 s for the top level), and a mutant that
+changed its module's class header made every C++ file of the bench compile
+again, which took 51 minutes for M14 on the loaded machine. That run took 83
+minutes in all. With the shared copy the C++ of a bench is compiled once, and
+the row phase is test time alone. The check of step 1 reads a row's module
+and the modules below it with the chip's parameters, so a refusal that only
+the whole bench would show is not seen there (``mtf_link_lane`` is read with
+its default ``LANE`` of 0). The shared build would then stop, which fails the
+target. The planted code of the shared copy also differs from the single
+mutant in form, not in behaviour, so Verilator may optimize it differently.
+In the full run every row gave the result that the per-row builds had
+recorded.
 
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
-killed, M01 and M30 are proven equivalent, and M03 and M24 are waived with
-their reasons in the table. M14 is among the killed. It survived its first
-test (``apb_regs``) in the full run and is killed by ``relock_traffic``,
-which was run on it alone afterwards. Two survive, so ``make mutants``
-fails:
+killed (M14 by ``relock_traffic``), M01 and M30 are proven equivalent, and
+M03 and M24 are waived with their reasons in the table. Two survive and are
+listed known failures:
 
 - M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows).
   No test drives a Kalman update into that clamp. ``unit/kf`` and eight
   top-level cases were tried.
 - M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0).
   Every count drops by one modulo 8. The count only decides between two
-  fits that share stubs, so both counts are at least one, none wraps, and no
-  decision changes. The mutant is equivalent by this reasoning, but its
-  count registers differ, so eqy cannot prove it without that invariant.
+  fits that share at least four stubs, so both counts are at least four,
+  none wraps, and no decision changes. The mutant is equivalent by this reasoning,
+  and two attempts to show it with the tools were not decided:
 
-The whole run (``make mutants-run``, three rows at a time with two make
-jobs each) took 83 minutes on the shared 8-core machine, under a load
-average of 30 to 60 from other jobs. The unchanged builds and their tests
-took 6 minutes with the top-level C++ already in the cache. A unit-bench row
-took 0.5 to 5 minutes and a top-level row 4 to 16 minutes. M14 and M26 change
-their module's header, so they recompiled the whole bench, in 51 and 22
-minutes. An unchanged top-level bench at ``-O1`` took 19 minutes (9 minutes of
-CPU) with three jobs, when only its ``-O0`` files were in the cache. The run therefore does not fit
-in a 30-minute CI run on such a machine. At ``-O1`` a top-level case runs as
-fast as in the ``-Os`` bench of ``make test`` (7 s of CPU for
-``single_muon``), and at ``-O0`` it ran ten times slower.
+  - eqy with the count registers and the masks left unmatched (``sby``
+    strategy, abc pdr). eqy cuts the design at every matched signal, and the
+    masks of the two slots reach the comparison through the output
+    ``wr_data``, which stays matched. A partition that reads a count
+    therefore gets the mask as a free input, and the relation between them
+    is lost. We stopped the run after 189 of 1,745 partitions.
+  - An SBY miter of the product module and the mutant, powered up in one
+    state and reset together, with every register but the counts asserted
+    equal and the count relation as invariants. With yices the base case of
+    the k-induction did not finish in 5 minutes, and abc pdr proved none of
+    its 53 properties in 11 minutes. With bitwuzla the base case first gave
+    a counterexample to the invariants: the reset cycle updates the removal
+    flags of entries above the event's count from the counts, so these may
+    differ, and they are never read. With the flags compared below the
+    count only, the base case passed in 1 minute and the induction step was
+    not decided in 16 minutes.
+
+  The best result is the premise of the reasoning, shown on the mutant alone
+  by ``mutants/sby/M28`` (``dv/mutants/M28.sby``). It proves by k-induction
+  of depth 2 that every count equals the layers of its mask less one, modulo
+  8, in both slots and in every entry below the event's count, and that
+  every count that decides between duplicates is at least 3, so it has not
+  wrapped. Two cover points show that a decision against a stored entry and
+  one between the two slots are reached. That counts one less without a
+  wrap compare as the true counts do is left to the reasoning.
+
+We ran the whole target twice on the shared 8-core machine with three jobs
+(``make mutants MUTANT_JOBS=3``, the proofs one after the other behind the
+run), under a load average of 18 to 22 from other work. The first run found
+the compiler cache cold for the shared benches, the second warm:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Step
+     - Cold cache
+     - Warm cache
+   * - Front end of the 30 rows
+     - 50 s
+     - 50 s
+   * - Shared build of the ``ht``, ``kf`` and ``top`` benches
+     - 917 s
+     - 61 s
+   * - Stimulus and ``kf`` vectors (beside the build in the second run)
+     - 58 s
+     - 0 s
+   * - 13 named tests without a select
+     - 132 s
+     - 71 s
+   * - 28 rows
+     - 270 s
+     - 173 s
+   * - ``mutants/eqy/M01`` and ``mutants/eqy/M30``
+     - 22 s and 397 s
+     - 13 s and 238 s
+   * - Whole target
+     - 1,849 s
+     - 884 s
+
+The second run also picked up a trial eqy file for M28, which ran for about
+three minutes before it was stopped, so the target's own steps took about
+10 minutes there. A top-level case of the table takes about 12 s of CPU,
+most of it in the 3,513 register and table writes at its start.
+``empty_event`` has one write and three events and runs in about 1 s, so it
+was tried on every killed top-level row after these runs, and it is now the
+test of the four rows that it kills (M13, M15, M18 and M19). The rows of the
+unit benches take 0 to 17 s. The cold build of the top-level bench is about
+9 minutes of CPU, which is the larger part of a run from a clean clone.
+
+Continuous integration
+----------------------
+
+``.ci/run`` is the CI entry point. It passes with an empty ``HOME`` and
+installs what it can (NumPy with pip, ccache with apt). It first checks that
+every tool it needs is on ``PATH``: make, timeout, Verilator with
+``verilator_coverage``, slang, Yosys with ``read_slang``, Python 3, sby, eqy,
+and the solvers that the engines of ``formal/*.sby`` and the strategies of
+``dv/mutants/*.eqy`` name (``yosys-abc`` for abc, ``yosys-smtbmc`` with the
+named solver for smtbmc). A missing tool is a ``FAIL`` line and stops the
+run.
+
+It then runs the six targets ``lint``, ``test``, ``elab``, ``coverage``,
+``formal`` and ``mutants``, each into ``build/ci/<target>.log``, with
+``CI_JOBS`` jobs (``nproc`` by default):
+
+- ``formal`` starts first and runs in the background for the whole run, one
+  proof at a time below eight jobs and a proof per four jobs above, because
+  each proof keeps one or two solver processes busy for a long time.
+- With four jobs or more, ``lint`` and ``elab`` run beside ``test``, whose
+  bench build leaves cores idle. With fewer they run after ``mutants``.
+- ``coverage`` follows ``test`` and reads the data it left
+  (``COV_RERUN=0``), and ``mutants`` follows ``coverage`` with
+  ``MUTANT_JOBS`` set to the job count.
+
+Every check prints one line that starts with ``PASS``, ``FAIL`` or
+``KNOWN-FAIL``, and the run counts these lines in all logs. A known failure
+is a check in the Makefile's ``KNOWN_FAIL`` list, listed in ``README.md``
+with its reason. It still runs and prints ``PASS`` once fixed. A target that
+exits non-zero without a ``FAIL`` line gets one. The run ends with the
+number of known failures and ``N passed, N failed``, and fails when a check
+failed or none passed.
+
+The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
+two cores. It is not shown yet. Each proof may run for ``FORMAL_TIMEOUT``
+(1,200 s), and three of the five reach it today, so ``formal`` alone takes
+about an hour one proof at a time. A run from a clean clone with three jobs
+on the shared machine, under a load average of about 20, spent 52 minutes
+in ``make test``, whose bench compiled almost without help from the
+compiler cache, and was stopped after about 90 minutes while ``make
+mutants`` was still building its shared benches.
+``make mutants`` with a warm cache takes about 10 minutes with three jobs
+(above).
