@@ -1302,7 +1302,9 @@ Every check prints one line that starts with ``PASS``, ``FAIL`` or
 ``KNOWN-FAIL``, and the run counts these lines in all logs. A known failure
 is a check in the Makefile's ``KNOWN_FAIL`` list, listed in ``README.md``
 with its reason. It still runs and prints ``PASS`` once fixed. A target that
-exits non-zero without a ``FAIL`` line gets one. The run ends with the
+exits non-zero without a ``FAIL`` line gets one, and so does every proof of
+``formal/`` and every row and proof of ``dv/mutants/`` that printed no line,
+for example because its run was stopped from outside. The run ends with the
 number of known failures and ``N passed, N failed``, and fails when a check
 failed or none passed.
 
