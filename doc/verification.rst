@@ -1309,12 +1309,44 @@ number of known failures and ``N passed, N failed``, and fails when a check
 failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
-two cores. It is not shown yet. Each proof may run for ``FORMAL_TIMEOUT``
-(1,200 s), and three of the five reach it today, so ``formal`` alone takes
-about an hour one proof at a time. A run from a clean clone with three jobs
-on the shared machine, under a load average of about 20, spent 52 minutes
-in ``make test``, whose bench compiled almost without help from the
-compiler cache, and was stopped after about 90 minutes while ``make
-mutants`` was still building its shared benches.
-``make mutants`` with a warm cache takes about 10 minutes with three jobs
-(above).
+two cores. It is not met yet. Each proof may run for ``FORMAL_TIMEOUT``
+(1,200 s), and most of the five reach it today, so ``formal`` alone takes
+over an hour one proof at a time. The last run from a clean clone, with
+three jobs on the shared machine under a load average of about 20, took
+5,173 s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Time
+     - Result
+   * - ``test``
+     - 3,130 s
+     - 50 passed. The bench compiled almost without help from the compiler
+       cache.
+   * - ``coverage``
+     - 4 s
+     - 3 passed, ``c_saturation`` a known failure
+   * - ``mutants``
+     - 1,792 s
+     - 30 passed (28 rows, two eqy proofs), M11 and M28 known failures.
+       The cold shared build took 1,402 s.
+   * - ``lint``
+     - 36 s
+     - 14 passed
+   * - ``elab``
+     - 211 s
+     - 2 passed
+   * - ``formal``, beside the others
+     - 4,734 s
+     - ``stub_buf_banks`` passed, ``ht_readout_once`` and ``kf_retire``
+       known failures (time-out), ``out_frames`` failed (time-out as the
+       fourth proof in the queue). ``event_once`` was stopped from outside
+       the run after 18 minutes and printed no line.
+
+It printed ``100 passed, 1 failed`` with 5 known failures. That run
+predates the check for missing lines, which now counts ``event_once`` as a
+second failure, the ``empty_event`` tests of four rows and
+``mutants/sby/M28``.
