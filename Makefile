@@ -372,7 +372,7 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 # Known issues, listed in README.md: event_once is not decided, and the other
 # two take longer than FORMAL_TIMEOUT on a loaded machine.
-KNOWN_FAIL += formal/event_once formal/kf_retire formal/ht_readout_once
+KNOWN_FAIL += formal/event_once
 
 .PHONY: formal formal-none
 formal: $(or $(addprefix formal/,$(FORMAL_PROOFS)),formal-none)
@@ -422,7 +422,7 @@ MUTANT_EQY_MEMORY ?= 6000000
 
 # Known issues: survivors without a test that kills them or a proof, listed
 # in README.md.
-KNOWN_FAIL += mutants/M11 mutants/M28
+KNOWN_FAIL += mutants/M11
 
 .PHONY: mutants mutants-run
 mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY)) $(addprefix mutants/sby/,$(MUTANT_SBY))

@@ -1365,44 +1365,47 @@ recorded.
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
-killed (M14 by ``relock_traffic``), M01 and M30 are proven equivalent, and
-M03 and M24 are waived with their reasons in the table. Two survive and are
-listed known failures:
+killed (M14 by ``relock_traffic``), M01, M30 and M24 are proven equivalent
+(M24 in the small configuration only), and M03 and M28 are waived with their
+reasons in the table. One survives and is a listed known failure:
 
 - M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows).
-  No test drives a Kalman update into that clamp. ``unit/kf`` and eight
-  top-level cases were tried.
-- M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0).
-  Every count drops by one modulo 8. The count only decides between two
-  fits that share at least four stubs, so both counts are at least four,
-  none wraps, and no decision changes. The mutant is equivalent by this reasoning,
-  and two attempts to show it with the tools were not decided:
+  No test drives a Kalman update into that clamp with a negative value.
+  ``unit/kf`` with its saturation segment, ``top/kf_saturation`` and eight
+  other top-level cases were tried, and a search of the model for the
+  largest gain terms that the formats allow stays below the clamp.
 
-  - eqy with the count registers and the masks left unmatched (``sby``
-    strategy, abc pdr). eqy cuts the design at every matched signal, and the
-    masks of the two slots reach the comparison through the output
-    ``wr_data``, which stays matched. A partition that reads a count
-    therefore gets the mask as a free input, and the relation between them
-    is lost. We stopped the run after 189 of 1,745 partitions.
-  - An SBY miter of the product module and the mutant, powered up in one
-    state and reset together, with every register but the counts asserted
-    equal and the count relation as invariants. With yices the base case of
-    the k-induction did not finish in 5 minutes, and abc pdr proved none of
-    its 53 properties in 11 minutes. With bitwuzla the base case first gave
-    a counterexample to the invariants: the reset cycle updates the removal
-    flags of entries above the event's count from the counts, so these may
-    differ, and they are never read. With the flags compared below the
-    count only, the base case passed in 1 minute and the induction step was
-    not decided in 16 minutes.
+M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
+waived. Every count drops by one modulo 8. The count only decides between two
+fits that share at least four stubs, so both counts are at least four,
+none wraps, and no decision changes. The mutant is equivalent by this reasoning,
+and two attempts to show it with the tools were not decided:
 
-  The best result is the premise of the reasoning, shown on the mutant alone
-  by ``mutants/sby/M28`` (``dv/mutants/M28.sby``). It proves by k-induction
-  of depth 2 that every count equals the layers of its mask less one, modulo
-  8, in both slots and in every entry below the event's count, and that
-  every count that decides between duplicates is at least 3, so it has not
-  wrapped. Two cover points show that a decision against a stored entry and
-  one between the two slots are reached. That counts one less without a
-  wrap compare as the true counts do is left to the reasoning.
+- eqy with the count registers and the masks left unmatched (``sby``
+  strategy, abc pdr). eqy cuts the design at every matched signal, and the
+  masks of the two slots reach the comparison through the output
+  ``wr_data``, which stays matched. A partition that reads a count
+  therefore gets the mask as a free input, and the relation between them
+  is lost. We stopped the run after 189 of 1,745 partitions.
+- An SBY miter of the product module and the mutant, powered up in one
+  state and reset together, with every register but the counts asserted
+  equal and the count relation as invariants. With yices the base case of
+  the k-induction did not finish in 5 minutes, and abc pdr proved none of
+  its 53 properties in 11 minutes. With bitwuzla the base case first gave
+  a counterexample to the invariants: the reset cycle updates the removal
+  flags of entries above the event's count from the counts, so these may
+  differ, and they are never read. With the flags compared below the
+  count only, the base case passed in 1 minute and the induction step was
+  not decided in 16 minutes.
+
+The best result is the premise of the reasoning, shown on the mutant alone
+by ``mutants/sby/M28`` (``dv/mutants/M28.sby``). It proves by k-induction
+of depth 2 that every count equals the layers of its mask less one, modulo
+8, in both slots and in every entry below the event's count, and that
+every count that decides between duplicates is at least 3, so it has not
+wrapped. Two cover points show that a decision against a stored entry and
+one between the two slots are reached. That counts one less without a
+wrap compare as the true counts do is left to the reasoning.
 
 We ran the whole target twice on the shared 8-core machine with three jobs
 (``make mutants MUTANT_JOBS=3``, the proofs one after the other behind the
