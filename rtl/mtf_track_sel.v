@@ -162,13 +162,17 @@ module mtf_track_sel (
   wire release_real = trk_release && send_real;
   wire [SET_W-1:0] send_set = sendq_set_reg[sendq_head];
 
-  // Release decoded per set, so that the unknown set number of a queue entry
-  // never written cannot reach the busy flags in a simulation from X
+  // Release and claims are decoded per set instead of shifted by the set
+  // number. A shift by an unknown amount is X even when nothing is claimed, and
+  // it would carry the unwritten queue entries of a start from X into the busy
+  // flags.
   wire [N_SET-1:0] release_mask;
+  wire [N_SET-1:0] claim_mask;
   genvar gr;
   generate
     for (gr = 0; gr < N_SET; gr = gr + 1) begin : g_release
       assign release_mask[gr] = release_real && send_set == gr;
+      assign claim_mask[gr]   = (claim_ev && ev_set == gr) || (claim_next && next_set == gr);
     end
   endgenerate
 
@@ -176,9 +180,7 @@ module mtf_track_sel (
     if (!rst_n) begin
       set_busy_reg <= {N_SET{1'b0}};
     end else begin
-      set_busy_reg <= (set_busy_reg & ~release_mask) |
-          ({{(N_SET - 1) {1'b0}}, claim_ev} << ev_set) |
-          ({{(N_SET - 1) {1'b0}}, claim_next} << next_set);
+      set_busy_reg <= (set_busy_reg & ~release_mask) | claim_mask;
     end
   end
 
