@@ -316,46 +316,78 @@ pnr/%:
 
 # GATE
 # Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:
-# the routed one of make pnr when it exists, otherwise the flow's synthesized
-# one, which is built first. Each GATE_BENCHES.<top> entry is a bench module in
-# dv/gate/ and must print a PASS line. Not part of CI.
+# the routed one of make pnr when it exists, otherwise a synthesized one, which
+# is built first. Each GATE_BENCHES.<top> entry is a bench module in dv/gate/
+# and must print a PASS line. make gate-rtl runs the same benches on the RTL of
+# GATE_LIST. Not part of CI.
+#
+# A flat synthesis of the small top does not finish, so a design with
+# GATE_PARTS.<design> is joined from its own glue and the netlists of its
+# parts, each synthesized alone. Serial runs keep one synthesis at a time, and
+# every synthesis and simulation is held to GATE_MEMORY kB.
 GATE_TOP ?= mtf_top
 GATE_LIST ?= rtl/mtf_top.f
 GATE_BUILD ?= build/gate
+GATE_CORES ?= 2
+GATE_MEMORY ?= 7000000
 GATE_CASE ?= small_full_load
+GATE_EVENTS ?= 3
 GATE_LANES := 2
 GATE_BENCHES.mtf_top := tb_gate tb_gate_case
-GATE_ARGS.tb_gate_case = +vectors=$(GATE_BUILD)/cases/$(GATE_CASE)/bench
+GATE_ARGS.tb_gate_case = +vectors=$(GATE_BUILD)/cases/$(GATE_CASE)/$(GATE_EVENTS)/bench
 GATE_BENCHES.mtf_stub_fmt := tb_gate_stub_fmt
+GATE_PARTS.mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
+  mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
+GATE_PARTS.mtf_kf := mtf_kf_engine
+GATE_UNITS := mtf_top $(GATE_PARTS.mtf_top) $(GATE_PARTS.mtf_kf)
+GATE_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(GATE_LIST) syn/config.mk \
+  dv/gate/netlist.sh
+GATE_FILES.mtf_top := rtl/mtf_top.v rtl/mtf_reset_sync.v
+GATE_FILES.mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
+GATE_FILES.mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
+GATE_FILES.mtf_kf := rtl/mtf_kf.v
+GATE_FILES.mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v rtl/mtf_kf*.vh))
+gate_netlist = $(GATE_BUILD)/synth/$(1)/netlist.v
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
-gate_synth = $(GATE_BUILD)/synth/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/1_2_yosys.v
-GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(gate_synth))
+GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(call gate_netlist,$(GATE_TOP)))
 
 # The bench of the whole top has not run on a netlist yet (listed in
 # README.md).
 KNOWN_FAIL += gate/tb_gate
 
-.PHONY: gate gate-none
+.PHONY: gate gate-none gate-rtl
 gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
+gate-rtl: $(or $(addprefix gate-rtl/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
 
-$(gate_synth):
-	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(GATE_BUILD)/synth PNR_STAGE=synth \
-	  syn/pnr.sh $(GATE_TOP) $(GATE_LIST) small
+define gate_unit
+$(call gate_netlist,$(1)): $(or $(GATE_FILES.$(1)),$(wildcard rtl/$(1)*.v)) $(GATE_COMMON) \
+  $(foreach part,$(GATE_PARTS.$(1)),$(call gate_netlist,$(part)))
+	@ulimit -v $(GATE_MEMORY); NUM_CORES=$(GATE_CORES) \
+	  dv/gate/netlist.sh $(1) $(GATE_LIST) $(GATE_BUILD)/synth $(GATE_PARTS.$(1))
+endef
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_unit,$(unit))))
 
-# The case's stimulus and the model's expected beats, at the small size,
-# turned into the bench's lane schedule.
-$(GATE_BUILD)/cases/%/bench.beats: dv/tests/cases/%.sh $(CASE_INPUTS) dv/gate/vectors.py
-	@mkdir -p $(@D); bash $< $(@D) > $(@D)/case.log 2>&1 && \
-	$(PYTHON) dv/gate/vectors.py $(@D)/stim.hex $(@D)/stim.exp --lanes $(GATE_LANES) \
-	  --out $(@D)/bench >> $(@D)/case.log 2>&1 || \
-	{ echo "FAIL gate case $* (stimulus, see $(@D)/case.log)"; rm -f $@; exit 1; }
+# The case's stimulus is cut after its first GATE_EVENTS events, because a
+# netlist runs a few cycles a second. The model gives the expected beats of the
+# cut stimulus, and vectors.py turns both into the bench's lane schedule.
+$(GATE_BUILD)/cases/%/$(GATE_EVENTS)/bench.beats: dv/tests/cases/%.sh $(CASE_INPUTS) dv/gate/vectors.py
+	@mkdir -p $(@D); log=$(@D)/case.log; \
+	{ bash $< $(@D) && \
+	  awk -v events=$(GATE_EVENTS) '$$1 == "E" { seen++ } seen <= events' $(@D)/stim.hex > $(@D)/cut.hex && \
+	  MTF_SMALL=1 $(PYTHON) model/mtf_model.py $(@D)/cut.hex --out $(@D)/cut.exp && \
+	  $(PYTHON) dv/gate/vectors.py $(@D)/cut.hex $(@D)/cut.exp --lanes $(GATE_LANES) --out $(@D)/bench; \
+	} > $$log 2>&1 || { echo "FAIL gate case $* (stimulus, see $$log)"; rm -f $@; exit 1; }
 
-gate/tb_gate_case: $(GATE_BUILD)/cases/$(GATE_CASE)/bench.beats
-gate/%: RUN_TIMEOUT := 3600
+gate/tb_gate_case gate-rtl/tb_gate_case: $(GATE_BUILD)/cases/$(GATE_CASE)/$(GATE_EVENTS)/bench.beats
+gate/% gate-rtl/%: RUN_TIMEOUT := 3600
 
 gate/%: $(GATE_NETLIST)
-	@mkdir -p $(GATE_BUILD)/$(GATE_TOP); echo "  netlist $(GATE_NETLIST)"; \
+	@mkdir -p $(GATE_BUILD)/$(GATE_TOP); echo "  netlist $(GATE_NETLIST)"; ulimit -v $(GATE_MEMORY); \
 	$(call run_bench,gate/$*,$(GATE_BUILD)/$(GATE_TOP)/$*.log,dv/gate/run.sh $* $(GATE_NETLIST) $(GATE_BUILD)/$(GATE_TOP) $(GATE_ARGS.$*))
+
+gate-rtl/%:
+	@mkdir -p $(GATE_BUILD)/rtl; ulimit -v $(GATE_MEMORY); \
+	$(call run_bench,gate-rtl/$*,$(GATE_BUILD)/rtl/$*.log,dv/gate/run.sh $* $(GATE_LIST) $(GATE_BUILD)/rtl $(GATE_ARGS.$*))
 
 gate-none:
 	@echo "FAIL gate (no bench for $(GATE_TOP) in GATE_BENCHES)"; exit 1

@@ -2,7 +2,7 @@
 set -u -o pipefail
 
 bench=$1
-netlist=$2
+design=$2
 dir=$3
 shift 3
 cells=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
@@ -13,17 +13,40 @@ fail() {
 }
 
 command -v iverilog > /dev/null || fail "iverilog missing"
-[ -f "$cells/sg13g2_stdcell.v" ] || fail "PDK_ROOT does not hold the SG13G2 cell models"
-[ -f "$netlist" ] || fail "netlist $netlist missing"
+[ -f "$design" ] || fail "design $design missing"
+
+# SOURCES
+# A file list (.f) runs the benches on the RTL, with the RAM wrappers on their
+# flop models. A netlist is read with the cell models and timing checks left
+# out (-gno-specify), so the cells are zero-delay and their flops start
+# unknown. Its SRAM macros use the project's models.
+mkdir -p "$dir"
+start=$(date +%s)
+if [[ $design == *.f ]]; then
+  sources=(-f "$design")
+else
+  [ -f "$cells/sg13g2_stdcell.v" ] || fail "PDK_ROOT does not hold the SG13G2 cell models"
+
+  # Buffers in the form that synthesis writes are simulated as assignments.
+  # They pass their input unchanged and are half the cells of a Kalman
+  # engine, whose compile they take from 2.2 GB to 2.9 GB.
+  perl -0pe 's/^  sg13g2_buf_\d+ \S+ \(\n    \.A\(([^\n]*)\),\n    \.X\(([^\n]*)\)\n  \);\n/  assign $2 = $1;\n/gm' \
+    "$design" > "$dir/netlist.v" || fail "buffer removal from $design"
+  echo "netlist $design: $(grep -c -E '^ +sg13g2_' "$design") cells," \
+    "$(grep -c -E '^ +sg13g2_' "$dir/netlist.v") simulated as cells"
+  sources=("$dir/netlist.v" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"
+    dv/gate/mtf_sram_model.v dv/gate/mtf_sram_1p.v dv/gate/mtf_sram_2p.v)
+fi
 
 # BUILD
-# Timing checks are left out (-gno-specify), so the cells are zero-delay
-# and their flops start unknown. The SRAM macros use the project's models.
-mkdir -p "$dir"
 iverilog -g2012 -gno-specify -DMTF_SMALL -Irtl -s "$bench" -o "$dir/$bench.vvp" \
-  "dv/gate/$bench.v" "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
-  dv/gate/mtf_sram_model.v dv/gate/mtf_sram_1p.v dv/gate/mtf_sram_2p.v \
-  > "$dir/$bench.build.log" 2>&1 || fail "build of $bench, see $dir/$bench.build.log"
+  "dv/gate/$bench.v" "${sources[@]}" > "$dir/$bench.build.log" 2>&1 ||
+  fail "build of $bench, see $dir/$bench.build.log"
+echo "build time $(( $(date +%s) - start )) s"
 
 # RUN
+start=$(date +%s)
 vvp -n "$dir/$bench.vvp" "$@"
+status=$?
+echo "run time $(( $(date +%s) - start )) s"
+exit $status
