@@ -323,8 +323,9 @@ pnr/%:
 #
 # A flat synthesis of the small top does not finish, so a design with
 # GATE_PARTS.<design> is joined from its own glue and the netlists of its
-# parts, each synthesized alone. Serial runs keep one synthesis at a time, and
-# every synthesis and simulation is held to GATE_MEMORY kB.
+# parts, each synthesized alone. A netlist is rebuilt when its sources change,
+# not when dv/gate/netlist.sh does. Serial runs keep one synthesis at a time,
+# and every synthesis and simulation is held to GATE_MEMORY kB.
 GATE_TOP ?= mtf_top
 GATE_LIST ?= rtl/mtf_top.f
 GATE_BUILD ?= build/gate
@@ -340,8 +341,7 @@ GATE_PARTS.mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_coll
   mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
 GATE_PARTS.mtf_kf := mtf_kf_engine
 GATE_UNITS := mtf_top $(GATE_PARTS.mtf_top) $(GATE_PARTS.mtf_kf)
-GATE_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(GATE_LIST) syn/config.mk \
-  dv/gate/netlist.sh
+GATE_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(GATE_LIST) syn/config.mk
 GATE_FILES.mtf_top := rtl/mtf_top.v rtl/mtf_reset_sync.v
 GATE_FILES.mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
 GATE_FILES.mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
@@ -350,10 +350,6 @@ GATE_FILES.mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v r
 gate_netlist = $(GATE_BUILD)/synth/$(1)/netlist.v
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(call gate_netlist,$(GATE_TOP)))
-
-# The bench of the whole top has not run on a netlist yet (listed in
-# README.md).
-KNOWN_FAIL += gate/tb_gate
 
 .PHONY: gate gate-none gate-rtl
 gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)

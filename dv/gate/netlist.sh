@@ -30,6 +30,24 @@ flow_netlist() {
   echo "$1/results/ihp-sg13g2/$top/base/1_2_yosys.v"
 }
 
+# Cells of the design with every part instance counted.
+flat_cells() {
+  awk -v top="$top" '
+    /^module / { name = $2; sub(/\(.*/, "", name) }
+    /^  sg13g2_/ { cells[name]++ }
+    /^  mtf_[A-Za-z0-9_]+ / {
+      if (!((name, $1) in uses)) list[name] = list[name] " " $1
+      uses[name, $1]++
+    }
+    function total(module, parts, n, i, count) {
+      count = cells[module]
+      n = split(list[module], parts, " ")
+      for (i = 1; i <= n; i++) count += uses[module, parts[i]] * total(parts[i])
+      return count
+    }
+    END { print total(top) }' "$1"
+}
+
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the flow"
 [ -d "${PDK_ROOT:-}/ihp-sg13g2" ] || fail "PDK_ROOT does not hold ihp-sg13g2"
 [ -f "$list" ] || fail "$list missing"
@@ -44,7 +62,7 @@ if [ ${#parts[@]} -eq 0 ]; then
   orfs "$work" "$root/$(flow_netlist "$work")" > "$work/synth.log" 2>&1 ||
     fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   cp "$(flow_netlist "$work")" "$netlist"
-  echo "  $top: $(grep -c -E '^ +sg13g2_' "$netlist") cells, $(( $(date +%s) - start )) s"
+  echo "  $top: $(flat_cells "$netlist") cells, $(( $(date +%s) - start )) s"
   exit 0
 fi
 
@@ -76,4 +94,5 @@ done
 duplicates=$(sed -n 's/^module \([A-Za-z0-9_$\\]*\).*/\1/p' "$netlist.tmp" | sort | uniq -d)
 [ -z "$duplicates" ] || fail "modules defined twice" $duplicates
 mv "$netlist.tmp" "$netlist"
-echo "  $top: $(grep -c -E '^ +sg13g2_' "$netlist") cells with its parts, glue $(( $(date +%s) - start )) s"
+echo "  $top: $(flat_cells "$netlist") cells with its parts," \
+  "$(flat_cells "$work/glue.v") in its glue, $(( $(date +%s) - start )) s"

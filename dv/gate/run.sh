@@ -27,13 +27,14 @@ if [[ $design == *.f ]]; then
 else
   [ -f "$cells/sg13g2_stdcell.v" ] || fail "PDK_ROOT does not hold the SG13G2 cell models"
 
-  # Buffers in the form that synthesis writes are simulated as assignments.
-  # They pass their input unchanged and are half the cells of a Kalman
-  # engine, whose compile they take from 2.2 GB to 2.9 GB.
-  perl -0pe 's/^  sg13g2_buf_\d+ \S+ \(\n    \.A\(([^\n]*)\),\n    \.X\(([^\n]*)\)\n  \);\n/  assign $2 = $1;\n/gm' \
-    "$design" > "$dir/netlist.v" || fail "buffer removal from $design"
-  echo "netlist $design: $(grep -c -E '^ +sg13g2_' "$design") cells," \
-    "$(grep -c -E '^ +sg13g2_' "$dir/netlist.v") simulated as cells"
+  # The buffers of synthesis are removed and their output nets read from
+  # their inputs, or assigned where they drive a port. They pass their input
+  # unchanged, and even as assignments they took the compile of the small top
+  # past 7 GB.
+  command -v python3 > /dev/null || fail "python3 missing"
+  python3 dv/gate/unbuffer.py "$design" --out "$dir/netlist.v" || fail "buffer removal from $design"
+  echo "netlist $design: $(grep -c -E '^ +sg13g2_' "$design") cells written," \
+    "$(grep -c -E '^ +sg13g2_' "$dir/netlist.v") after buffer removal"
   sources=("$dir/netlist.v" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"
     dv/gate/mtf_sram_model.v dv/gate/mtf_sram_1p.v dv/gate/mtf_sram_2p.v)
 fi
