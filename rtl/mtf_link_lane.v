@@ -236,10 +236,15 @@ module mtf_link_lane (
     end
   end
 
+  // Every header reseeds the CRC, but the CRC is reset as well. The
+  // synthesized CRC network reads the old value through XOR terms that cancel
+  // only when it is known, which left the first header's CRC unknown in a
+  // gate-level start from X.
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_state_reg <= FRAME_IDLE;
       frame_par_reg <= 1'b0;
+      crc_reg <= CRC_INIT;
       stub_count_reg <= {TRL_COUNT_W{1'b0}};
       overdue_reg <= 1'b0;
       flag_hdr_reg <= 2'b00;
@@ -250,6 +255,7 @@ module mtf_link_lane (
     end else begin
       frame_state_reg <= frame_state_next;
       frame_par_reg <= frame_par_next;
+      crc_reg <= crc_next;
       stub_count_reg <= stub_count_next;
       overdue_reg <= overdue_next;
       flag_hdr_reg <= flag_hdr_next;
@@ -258,7 +264,6 @@ module mtf_link_lane (
       flag_prot_reg <= flag_prot_next;
       flag_crc_reg <= flag_crc_next;
     end
-    crc_reg <= crc_next;
   end
 
   always @(posedge clk) begin
