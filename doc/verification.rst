@@ -266,6 +266,66 @@ one cycle later every 11 events, so that the events meet every phase of the
 96-cycle start calendar, and checks that no fit is dropped and that every
 result comes at its calendar cycle.
 
+Gate level
+~~~~~~~~~~
+
+``make gate`` runs the benches of ``dv/gate/`` in Icarus Verilog on a netlist
+of ``GATE_TOP`` at the small size (``mtf_top`` by default). The cell models
+are read without their timing checks, so every cell is zero-delay and every
+flop starts unknown. The SRAM macros run on the project's own models
+(``dv/gate/mtf_sram_*.v``), which give unknown data for an unknown enable or
+address. The buffers of synthesis, half the cells of the small top, are
+removed before the compile by ``dv/gate/unbuffer.py``, which reads each
+buffered net from the buffer's input. Even as assignments they took the
+compile past 7 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Design
+     - Check
+   * - ``tb_gate``
+     - ``mtf_top``
+     - Both resets held for 40 cycles with idle inputs, then every control
+       output (``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
+       ``pready``, ``pslverr``, ``irq``) known in each of 200 cycles from the
+       fourth cycle after release.
+   * - ``tb_gate_case``
+     - ``mtf_top``
+     - The first ``GATE_EVENTS`` events (3) of ``GATE_CASE``
+       (``small_full_load``) from reset, the configuration written through
+       APB, and every output beat equal to the model's for the cut stimulus,
+       with no beat in the 200 cycles after the last.
+   * - ``tb_gate_stub_fmt``
+     - ``mtf_stub_fmt``
+     - Control outputs known after reset, and three words of every geometry
+       bank written and read back.
+
+A flat synthesis of the small top does not finish, so its netlist is joined
+from parts by ``dv/gate/netlist.sh``. Every unit under ``mtf_top`` is
+synthesized alone by the flow with ``syn/config.mk`` at the small size,
+``mtf_kf`` from one netlist of ``mtf_kf_engine`` and its own glue, and the
+top glue with the units as black boxes. The part netlists are then appended
+to the glue, as the flow's own netlist link does.
+
+``make gate-rtl`` runs the same benches on the RTL, where the RAM wrappers are
+flop models. Icarus also starts every register of the RTL at X, but it takes
+the else branch of an ``if`` on an unknown condition, so the RTL run is more
+optimistic than the netlist run. It is fast enough for the whole case
+(``make gate-rtl GATE_EVENTS=200``).
+
+Two kinds of unknown value have been found on the small top, and both were
+removed in the RTL:
+
+- A shift by an unknown amount is unknown even when the shifted value is
+  zero, so ``mtf_track_sel`` decodes the claim and release of a track set per
+  set instead of shifting by the set number.
+- Synthesis can build logic that does not depend on a register from XOR terms
+  that cancel only when the register is known. The lane CRC of
+  ``mtf_link_lane`` is reseeded by every header, but the netlist of lane 0
+  still read the unknown old value, so the CRC register is now reset.
+
 Test plan
 ---------
 
