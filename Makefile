@@ -254,30 +254,40 @@ elab-small:
 # register-to-register paths is not negative. It builds in
 # $(SYNTH_BUILD)/<top>/ and is not part of CI.
 #
-# A flat run of the whole block, or of mtf_kf with its eight engines, needs
-# more memory than we have. These two are built from the netlists of their
-# parts (SYNTH_PARTS_<top>, SYNTH_JOBS at a time, one core each) and their own
-# glue, and the joined netlist is timed as one design. A part's netlist is
-# reused while none of its sources is newer.
+# A flat run of the whole block, of mtf_ht or of mtf_kf with its eight
+# engines needs more memory than we have. These three are built from the
+# netlists of their parts (SYNTH_PARTS_<top>, SYNTH_JOBS at a time, one core
+# each) and their own glue, and the joined netlist is timed as one design. A
+# part's netlist is reused while none of its sources is newer. Parts named in SYNTH_SHELLS are
+# linked as their ports only, except in the instances of SYNTH_SHELL_KEEP, so
+# that the glue and a few parts can be timed when the whole join does not fit.
+# Such a run builds in $(SYNTH_BUILD)/<top>.shells/.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
 SYNTH_BUILD ?= build/synth
 SYNTH_CORES ?= 3
 SYNTH_JOBS ?= 3
+SYNTH_SHELLS ?=
+SYNTH_SHELL_KEEP ?=
 SYNTH_PARTS_mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
   mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
 SYNTH_PARTS_mtf_kf := mtf_kf_engine
+SYNTH_PARTS_mtf_ht := mtf_ht_array mtf_ht_readout
 SYNTH_PARTS := $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(SYNTH_LIST) \
   syn/config.mk syn/constraint.sdc syn/synth.sh
 SYNTH_FILES_mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
 SYNTH_FILES_mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
 SYNTH_FILES_mtf_kf := rtl/mtf_kf.v
+SYNTH_FILES_mtf_ht := rtl/mtf_ht.v
+SYNTH_FILES_mtf_ht_readout := rtl/mtf_ht_readout.v rtl/mtf_ht_suppress.v rtl/mtf_ht_rank.v \
+  rtl/mtf_ht_window.v
 SYNTH_FILES_mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v rtl/mtf_kf*.vh))
 
 .PHONY: synth synth-parts
 synth: $(if $(SYNTH_PARTS),synth-parts)
 	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS)" \
+	  SYNTH_SHELLS="$(SYNTH_SHELLS)" SYNTH_SHELL_KEEP="$(SYNTH_SHELL_KEEP)" \
 	  syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
 synth-parts:
@@ -292,7 +302,7 @@ $(SYNTH_BUILD)/$(1)/netlist.v: $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v))
 	@NUM_CORES=1 SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS_$(1))" \
 	  syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
 endef
-$(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf),$(eval $(call synth_part,$(part))))
+$(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf) $(SYNTH_PARTS_mtf_ht),$(eval $(call synth_part,$(part))))
 
 # PNR
 # The OpenROAD flow lays out each unit of PNR_UNITS at the small size

@@ -4,7 +4,10 @@ set -u -o pipefail
 top=${1:-mtf_top}
 list=${2:-rtl/mtf_top.f}
 root=$(pwd)
-work=${SYNTH_BUILD:-build/synth}/$top
+shells=${SYNTH_SHELLS:-}
+keep=${SYNTH_SHELL_KEEP:-}
+# A run with shells gives no netlist of the top, so it builds apart.
+work=${SYNTH_BUILD:-build/synth}/$top${shells:+.shells}
 reports=$work/reports/ihp-sg13g2/$top/base
 
 fail() {
@@ -47,7 +50,27 @@ else
   for part in $parts; do
     part_netlist=${SYNTH_BUILD:-build/synth}/$part/netlist.v
     [ -f "$part_netlist" ] || fail "no netlist of $part"
-    netlists+=("$root/$part_netlist")
+    if [[ " $shells " == *" $part "* ]]; then
+      # A part named in SYNTH_SHELLS is linked as its ports alone, so its
+      # cells are left out and every path through it is cut. Instances named
+      # in SYNTH_SHELL_KEEP keep the whole netlist under a second name.
+      perl -ne '
+        BEGIN { $name = shift @ARGV }
+        if (/^module (\w+)\(/) { $in = $1 eq $name; $head = 1 }
+        next unless $in;
+        if ($head) { print; $head = 0 if /\);/; next }
+        print if /^\s*(input|output|inout)\b/;
+        if (/^endmodule/) { print; $in = 0 }
+      ' "$part" "$part_netlist" > "$work/$part.shell.v"
+      grep -q '^endmodule' "$work/$part.shell.v" || fail "no module $part in $part_netlist"
+      netlists+=("$root/$work/$part.shell.v")
+      if [ -n "$keep" ]; then
+        sed "s/^module $part(/module ${part}_kept(/" "$part_netlist" > "$work/$part.kept.v"
+        netlists+=("$root/$work/$part.kept.v")
+      fi
+    else
+      netlists+=("$root/$part_netlist")
+    fi
   done
   flow_work=$glue
   mkdir -p "$glue"
@@ -60,13 +83,19 @@ else
   # netlists no longer have, so they are dropped before the link.
   perl -0pe 's/^(  mtf_\w+) #\(\n.*?^  \) /$1 /gms' \
     "$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" > "$work/glue.v"
+  read -r -a keep_list <<< "$keep"
+  for instance in "${keep_list[@]}"; do
+    SHELL_INSTANCE=$instance perl -pi -e \
+      '$found += s/^(  mtf_\w+)( \\?\Q$ENV{SHELL_INSTANCE}\E )/$1_kept$2/; END { exit !$found }' \
+      "$work/glue.v" || fail "no instance $instance in the glue"
+  done
   flow_work=$work
   if ! orfs synth SYNTH_NETLIST_FILES="$root/$work/glue.v ${netlists[*]}" \
     > "$work/synth.log" 2>&1; then
     fail "netlist link, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
 fi
-cp "$netlist" "$work/netlist.v"
+[ -n "$shells" ] || cp "$netlist" "$work/netlist.v"
 
 # TIMING
 if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
