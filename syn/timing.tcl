@@ -139,6 +139,24 @@ foreach unit [lsort [dict keys $units]] {
     $unit $count $flops $area $macros $slack_text]
 }
 
+# ENGINE START
+# Each Kalman engine takes its start from one register of the mtf_kf glue and
+# spreads it widely inside, so the worst path from that register is reported
+# on its own wherever it is linked with an engine.
+set start_regs [get_cells -quiet {st_valid_reg* u_kf/st_valid_reg*}]
+if {[llength $start_regs]} {
+  set paths [find_timing_paths -path_delay max -scenes slow -from $start_regs \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $paths]} {
+    set path [lindex $paths 0]
+    puts [format "GROUP start: worst setup slack %.3f ns (slow), %s -> %s" \
+      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+    report_checks -path_delay max -scenes slow -from $start_regs -group_path_count 1 \
+      -fields {fanout cap slew} >> $report
+  }
+}
+
 set hold_paths [find_timing_paths -path_delay min -scenes fast -group_path_count 1 -sort_by_slack]
 if {[llength $hold_paths]} {
   set path [lindex $hold_paths 0]
