@@ -339,9 +339,7 @@ module mtf_rz_filter (
   end
 
   wire [N_LIST*TERM_W-1:0] delta_next;
-  wire [N_LIST*TERM_W-1:0] delta_neg_next;
   reg  [N_LIST*TERM_W-1:0] delta_reg;
-  reg  [N_LIST*TERM_W-1:0] delta_neg_reg;
 
   genvar first;
   genvar term;
@@ -361,15 +359,12 @@ module mtf_rz_filter (
         end
         assign delta_next[first*TERM_W+term*DELTA_W+:DELTA_W] =
             {z_term[Z_W-1], z_term} - {z_first[Z_W-1], z_first};
-        assign delta_neg_next[first*TERM_W+term*DELTA_W+:DELTA_W] =
-            {z_first[Z_W-1], z_first} - {z_term[Z_W-1], z_term};
       end
     end
   endgenerate
 
   always @(posedge clk) begin
     delta_reg <= delta_next;
-    delta_neg_reg <= delta_neg_next;
   end
 
   // OUTER LAYER CONSTANTS
@@ -409,7 +404,6 @@ module mtf_rz_filter (
           .r_nom_inner   (r_nom_inner_reg),
           .z_inner       (z_inner_5[(seed/N_LIST)*Z_W+:Z_W]),
           .delta         (delta_reg[(seed/N_LIST)*TERM_W+:TERM_W]),
-          .delta_neg     (delta_neg_reg[(seed/N_LIST)*TERM_W+:TERM_W]),
           .outer_valid   (outer_valid_pipe_reg[(OUTER_STAGE-1)*OUTER_VALID_W+:OUTER_VALID_W]),
           .r_nom_outer   (r_nom_outer),
           .z_win_outer   (z_win_outer),

@@ -8,7 +8,6 @@ module mtf_rz_seed (
     r_nom_inner,
     z_inner,
     delta,
-    delta_neg,
     outer_valid,
     r_nom_outer,
     z_win_outer,
@@ -38,6 +37,7 @@ module mtf_rz_seed (
   localparam integer E_W = R_COT_W + 1;
   localparam integer DELTA_W = Z_W + 1;
   localparam integer DIFF_W = E_W + 1;
+  localparam integer PREFIX_LEVELS = $clog2(DIFF_W);
   localparam integer DISTANCE_W = WIN16_W + 1;  // saturated |z_t - zp_l|
   localparam integer RESIDUAL_W = 16;  // residual sum, saturated
   localparam integer RESIDUAL_SUM_W = RESIDUAL_W + ((N_OUTER > 1) ? $clog2(N_OUTER) : 1);
@@ -58,7 +58,6 @@ module mtf_rz_seed (
   input wire [R_W-1:0] r_nom_inner;  // stage 4
   input wire [Z_W-1:0] z_inner;  // stage 5
   input wire [N_OUTER*N_LIST*DELTA_W-1:0] delta;  // stage 6, z_t - z_inner
-  input wire [N_OUTER*N_LIST*DELTA_W-1:0] delta_neg;  // stage 6, z_inner - z_t
   input wire [N_OUTER*N_LIST-1:0] outer_valid;  // stage 7
   input wire [N_OUTER*R_W-1:0] r_nom_outer;
   input wire [N_OUTER*WIN16_W-1:0] z_win_outer;
@@ -179,6 +178,8 @@ module mtf_rz_seed (
 
   genvar layer;
   genvar stub;
+  genvar level;
+  genvar position;
   generate
     for (layer = 0; layer < N_OUTER; layer = layer + 1) begin : g_outer
       wire [WIN16_W-1:0] z_win;
@@ -187,7 +188,6 @@ module mtf_rz_seed (
       wire outer_half;
       wire unused_outer_fraction;
       reg signed [E_W-1:0] offset_reg;
-      reg signed [E_W-1:0] offset_neg_reg;
       wire [N_LIST-1:0] wins;
       wire [N_LIST-1:0] near;
       wire [N_LIST*DISTANCE_W-1:0] distance;
@@ -200,7 +200,7 @@ module mtf_rz_seed (
         product_reg <= $signed({1'b0, r_nom_outer[layer*R_W+:R_W]}) * cot_field;
       end
 
-      // stage 5: offset of both signs
+      // stage 5: offset
       // round(Pa, 13) - round(Pl, 13) as one sum, with both rounding bits as
       // single-bit terms.
       assign outer_floor = product_reg[R_PRODUCT_W-1:Z_SHIFT];
@@ -211,29 +211,41 @@ module mtf_rz_seed (
         offset_reg <= {inner_floor[R_COT_W-1], inner_floor} +
             {~outer_floor[R_COT_W-1], ~outer_floor} + {{(E_W - 1) {1'b0}}, inner_half} +
             {{(E_W - 1) {1'b0}}, ~outer_half};
-        offset_neg_reg <= {outer_floor[R_COT_W-1], outer_floor} +
-            {~inner_floor[R_COT_W-1], ~inner_floor} + {{(E_W - 1) {1'b0}}, outer_half} +
-            {{(E_W - 1) {1'b0}}, ~inner_half};
       end
 
       // stage 6: distances
-      // Both signs of each difference are formed in parallel, so the absolute
-      // value costs one carry chain.
+      // The negation of a difference keeps its bits up to the lowest set bit
+      // and inverts the rest. The absolute value therefore takes a prefix OR
+      // of log depth after the one carry chain, in place of a second adder.
       for (stub = 0; stub < N_LIST; stub = stub + 1) begin : g_stub
         wire [DELTA_W-1:0] stub_delta;
-        wire [DELTA_W-1:0] stub_delta_neg;
         wire signed [DIFF_W-1:0] diff;
-        wire signed [DIFF_W-1:0] diff_neg;
+        wire [(PREFIX_LEVELS+1)*DIFF_W-1:0] lower_set;  // OR of diff up to each bit
+        wire [DIFF_W-1:0] flip;
         wire [DIFF_W-1:0] distance_full;
         reg [DISTANCE_W-1:0] distance_reg;
 
         assign stub_delta = delta[(layer*N_LIST+stub)*DELTA_W+:DELTA_W];
-        assign stub_delta_neg = delta_neg[(layer*N_LIST+stub)*DELTA_W+:DELTA_W];
         assign diff = {{(DIFF_W - DELTA_W) {stub_delta[DELTA_W-1]}}, stub_delta} +
             {offset_reg[E_W-1], offset_reg};
-        assign diff_neg = {{(DIFF_W - DELTA_W) {stub_delta_neg[DELTA_W-1]}}, stub_delta_neg} +
-            {offset_neg_reg[E_W-1], offset_neg_reg};
-        assign distance_full = diff[DIFF_W-1] ? diff_neg : diff;
+
+        // prefix OR
+        assign lower_set[DIFF_W-1:0] = diff;
+        for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_level
+          for (position = 0; position < DIFF_W; position = position + 1) begin : g_position
+            localparam integer BLOCK_TOP = ((position >> level) << level) - 1;
+
+            if ((position >> level) % 2 == 1) begin : g_join
+              assign lower_set[(level+1)*DIFF_W+position] = lower_set[level*DIFF_W+position] |
+                  lower_set[level*DIFF_W+BLOCK_TOP];
+            end else begin : g_keep
+              assign lower_set[(level+1)*DIFF_W+position] = lower_set[level*DIFF_W+position];
+            end
+          end
+        end
+
+        assign flip = {DIFF_W{diff[DIFF_W-1]}} & {lower_set[PREFIX_LEVELS*DIFF_W+:DIFF_W-1], 1'b0};
+        assign distance_full = diff ^ flip;
 
         always @(posedge clk) begin
           if (|distance_full[DIFF_W-1:DISTANCE_W]) begin
