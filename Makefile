@@ -294,6 +294,16 @@ $(SYNTH_BUILD)/$(1)/netlist.v: $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v))
 endef
 $(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf),$(eval $(call synth_part,$(part))))
 
+# AREA
+# syn/area.py runs the coarse Yosys pass of the Area notes in
+# doc/architecture.rst over one unit (proc, wreduce, alumacc) and prints its
+# word-level cells in bits per kind. It builds in build/area/<unit>/ under a
+# memory cap of AREA_MEM_KB and is not part of CI.
+AREA_MEM_KB ?= 6000000
+
+area/%:
+	@ulimit -v $(AREA_MEM_KB); $(PYTHON) syn/area.py $* $(SYNTH_LIST) --yosys $(YOSYS)
+
 # PNR
 # The OpenROAD flow lays out each unit of PNR_UNITS at the small size
 # (MTF_SMALL) with the same config.mk and constraint.sdc as synth, at the slow

@@ -220,7 +220,7 @@ module mtf_rz_seed (
       for (stub = 0; stub < N_LIST; stub = stub + 1) begin : g_stub
         wire [DELTA_W-1:0] stub_delta;
         wire signed [DIFF_W-1:0] diff;
-        wire [(PREFIX_LEVELS+1)*DIFF_W-1:0] lower_set;  // OR of diff up to each bit
+        wire [(PREFIX_LEVELS+1)*DIFF_W-1:0] lower_set;  // prefix OR of diff, by level
         wire [DIFF_W-1:0] flip;
         wire [DIFF_W-1:0] distance_full;
         reg [DISTANCE_W-1:0] distance_reg;
