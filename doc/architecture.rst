@@ -464,29 +464,33 @@ Area
 
 The block is built from standard cells except for the geometry table and the
 stub buffer, which sit on SRAM macros. We take the cell counts from
-``make synth SYNTH_TOP=<unit>`` and split them by structure with a coarse
-Yosys pass over the unit (after ``proc``, ``wreduce`` and ``alumacc``), whose
-``stat -width`` counts word-level cells in bits per module. Of the units
-synthesized whole, the three largest are the Hough transform, the stub
-collector and the r-z filter, each with 410,000 to 470,000 cells as
-synthesized.
+``make synth SYNTH_TOP=<unit>`` and split them by structure with
+``make area/<unit>``, a coarse Yosys pass over the unit (after ``proc``,
+``wreduce`` and ``alumacc``) whose ``stat -width`` counts word-level cells in
+bits. A submodule can be given as the unit to split a unit further. Of the
+units synthesized whole, the three largest are the Hough transform, the stub
+collector and the r-z filter, each with more than 400,000 cells.
 
-- In ``mtf_ht`` the array dominates, with 67,000 of the unit's 80,000 flop
-  bits (the 49 kbit of lane masks and the wave stage registers). Around them
-  sit 246,000 bits of multiplexers and 195,000 bits of AND and OR for the
-  vote write and the column-pair read select, and 49,000 bits of shifters
-  that turn each lane's bin edges into bin masks in every column. The rank
-  network adds 43,000 multiplexer bits and 17,600 bits of equality compare.
+- In ``mtf_ht`` the array (``mtf_ht_array``) dominates, with 67,000 of the
+  unit's 80,000 flop bits (the 49 kbit of lane masks and the wave stage
+  registers). Around them sit 246,000 bits of multiplexers and 195,000 bits
+  of AND and OR for the vote write and the column-pair read select, and
+  49,000 bits of shifters that turn each lane's bin edges into bin masks in
+  every column. The rank network adds 43,000 multiplexer bits and 17,600
+  bits of equality compare.
 - In ``mtf_stub_collect`` list storage dominates. The 24 candidates hold
   41,800 flop bits, and the stream copy, which frees the lists for the next
   event, holds most of the other 34,900. The list append and the stream load
   and shift add 212,000 multiplexer bits. The window compares of 24
   candidates against 12 lanes come to about 21,000 adder bits, a small share.
-- In ``mtf_rz_filter`` the multipliers dominate. Each of the 16 seed
-  pipelines has 14 of them (slope, inner and outer radius products), 224 in
-  all, next to 26,000 adder bits of window and residual arithmetic. The
-  33,000 flop bits are the lists that travel with the candidate through 10
-  stages and the seed stage registers.
+- In ``mtf_rz_filter`` the 16 seed pipelines dominate. Each seed forms six
+  products (slope, inner radius and four outer radius), 96 in all, which the
+  coarse pass folds together with the multi-operand sums into 188
+  ``$macc`` cells. Each seed also forms the distance of all 16 outer stubs to
+  its line and compares them for the closest stub and against ``Z_WIN``,
+  which makes up most of the unit's 24,000 adder bits. The 31,000 flop bits
+  are the lists that travel with the candidate through 10 stages and the
+  seed stage registers.
 
 The Kalman fit is larger than all three. One engine alone
 (``make build/synth/mtf_kf_engine/netlist.v``) has 23,630 flops and, once the
@@ -496,6 +500,63 @@ engines therefore come to about 1.7 million cells and 27 mm². Their update
 pipelines hold 896 multiply cells, and each engine's preparation reads the
 6,144-bit scattering table through a variable index, which adds about
 147,000 bits of multiplexers over the eight engines.
+
+Seed distances
+~~~~~~~~~~~~~~
+
+A seed forms ``d_t = |z_t - zp_l|`` for each outer stub as the sum of
+``z_t - z_i``, which the filter forms once per inner stub and shares between
+the four seeds of that stub, and the seed's layer offset
+``round(R_NOM[a] * cot, 13) - round(R_NOM[l] * cot, 13)``. A negative sum is
+negated by inverting its bits above the lowest set bit. The mask of those
+bits is a prefix OR of log depth, so stage 6 holds one 22-bit carry chain
+followed by a few gate levels, which we expect to stay within the delay of
+one 36-bit add.
+
+The first version formed both signs of every sum in parallel. The filter
+passed ``z_i - z_t`` as well, and each seed formed the negative offset and a
+second 22-bit sum. The negate above replaced 256 adders of 22 bits, 64
+subtractors of 17 bits, 64 offset sums and 2,432 flops, with the same
+schedule and the same outputs. The figures for the unit are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - ``mtf_rz_filter``
+     - Both signs
+     - Negate
+     - Change
+   * - Adder bits (``make area/mtf_rz_filter``)
+     - 30,828
+     - 24,108
+     - -21.8 %
+   * - Flop bits (``make area/mtf_rz_filter``)
+     - 33,455
+     - 31,023
+     - -7.3 %
+   * - ``$macc`` cells (``make area/mtf_rz_filter``)
+     - 252
+     - 188
+     - -64
+   * - Cells as synthesized (``make synth``)
+     - 728,870
+     - 678,938
+     - -6.9 %
+   * - Cell area as synthesized (``make synth``)
+     - 7.69 mm²
+     - 7.13 mm²
+     - -7.3 %
+
+``make synth`` ran with ``SYNTH_TOP=mtf_rz_filter SYNTH_CORES=2``. With both
+signs the unit passed its timing step with 404,868 cells, 32,225 flops and
++4.77 ns of register-to-register setup slack at the slow corner, on the slope
+product. The timing step of the negate version has not been run to its end,
+so its slack and its cell count after repair are still open.
+
+The coarse pass counts the prefix OR as 1-bit OR cells (17,282 OR bits after
+the change against 6,530 before), which cost far less than the adder bits
+they replace.
 
 Kalman arithmetic
 -----------------
