@@ -510,8 +510,8 @@ the four seeds of that stub, and the seed's layer offset
 ``round(R_NOM[a] * cot, 13) - round(R_NOM[l] * cot, 13)``. A negative sum is
 negated by inverting its bits above the lowest set bit. The mask of those
 bits is a prefix OR of log depth, so stage 6 holds one 22-bit carry chain
-followed by a few gate levels, which we expect to stay within the delay of
-one 36-bit add.
+followed by a few gate levels, less than one 36-bit add. Neither version
+has its worst path in stage 6.
 
 The first version formed both signs of every sum in parallel. The filter
 passed ``z_i - z_t`` as well, and each seed formed the negative offset and a
@@ -547,12 +547,25 @@ schedule and the same outputs. The figures for the unit are:
      - 7.69 mm²
      - 7.13 mm²
      - -7.3 %
+   * - Cells after the timing step (``make synth``)
+     - 404,868
+     - 377,875
+     - -6.7 %
+   * - Cell area after the timing step (``make synth``)
+     - 5.46 mm²
+     - 5.06 mm²
+     - -7.3 %
+   * - Flops (``make synth``)
+     - 32,225
+     - 29,793
+     - -2,432
+   * - Register-to-register setup slack, slow corner (``make synth``)
+     - +4.77 ns
+     - +4.71 ns
+     -
 
-``make synth`` ran with ``SYNTH_TOP=mtf_rz_filter SYNTH_CORES=2``. With both
-signs the unit passed its timing step with 404,868 cells, 32,225 flops and
-+4.77 ns of register-to-register setup slack at the slow corner, on the slope
-product. The timing step of the negate version has not been run to its end,
-so its slack and its cell count after repair are still open.
+``make synth`` ran with ``SYNTH_TOP=mtf_rz_filter SYNTH_CORES=2`` and
+passed both times. The worst path of both runs is the slope product.
 
 The coarse pass counts the prefix OR as 1-bit OR cells (17,282 OR bits after
 the change against 6,530 before), which cost far less than the adder bits
