@@ -300,19 +300,22 @@ $(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf),$(eval $(call synth_
 # and fast corners. syn/check_layout.py then reads the reports and passes a
 # unit when every net is routed, the router leaves no DRC violation and no
 # setup or hold slack is negative at either corner. Each unit builds in
-# $(PNR_BUILD)/<unit>/. Not part of CI.
+# $(PNR_BUILD)/<unit>/. PNR_MEMORY_KB, when set, caps the virtual memory of
+# each flow step. Not part of CI.
 PNR_UNITS ?= mtf_stub_fmt mtf_link_rx mtf_stub_buf mtf_ht mtf_stub_collect mtf_rz_filter \
   mtf_kf mtf_track_sel mtf_out mtf_regs
 PNR_LIST ?= rtl/mtf_top.f
 PNR_SIZE ?= small
 PNR_BUILD ?= build/pnr
 PNR_CORES ?= 4
+PNR_MEMORY_KB ?=
 
 .PHONY: pnr
 pnr: $(addprefix pnr/,$(PNR_UNITS))
 
 pnr/%:
-	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
+	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) PNR_MEMORY_KB=$(PNR_MEMORY_KB) \
+	  syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
 
 # GATE
 # Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:

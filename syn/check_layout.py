@@ -9,6 +9,7 @@ SECTIONS = {
     "die": re.compile(rf"die: {NUMBER} x {NUMBER} um, core {NUMBER} x {NUMBER} um$"),
     "utilization": re.compile(rf"utilization: {NUMBER} %$"),
     "routing": re.compile(r"routing: (\d+) nets, (\d+) without wires$"),
+    "routed check": re.compile(r"routed check: (routed|not routed)$"),
     "power VDD": re.compile(r"power VDD: (connected|disconnected)$"),
     "power VSS": re.compile(r"power VSS: (connected|disconnected)$"),
     "setup slow": re.compile(rf"setup slow: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
@@ -108,7 +109,9 @@ def main():
         print(f"{'PASS' if ok else 'FAIL'} {name} {label} ({detail})")
         failed += not ok
 
-    verdict(opens == 0, "routed", f"{opens} of {nets} nets without wires")
+    routed = layout["routed check"][0]
+    verdict(opens == 0 and routed == "routed", "routed",
+            f"{opens} of {nets} nets without wires, design {routed}")
     verdict(drc == 0, "drc", f"{drc} router violations")
     for net in ("VDD", "VSS"):
         state = layout[f"power {net}"][0]

@@ -64,6 +64,7 @@ foreach net [$block getNets] {
   }
 }
 puts "LAYOUT routing: $net_count nets, $open_count without wires"
+puts "LAYOUT routed check: [expr {[design_is_routed -verbose] ? {routed} : {not routed}}]"
 
 # POWER GRID
 # Every instance, the SRAM macros with their array supply among them, must

@@ -28,6 +28,11 @@ command -v python3 > /dev/null || fail "python3 missing"
 
 # FLOW
 # PNR_STAGE=synth stops after synthesis, for the gate-level test.
+# PNR_MEMORY_KB caps the virtual memory of every tool in the run, so that a
+# unit too large for the machine stops with an error instead of swapping.
+if [ -n "${PNR_MEMORY_KB:-}" ]; then
+  ulimit -v "$PNR_MEMORY_KB" || fail "cannot cap memory at $PNR_MEMORY_KB kB"
+fi
 mkdir -p "$work"
 start=$(date +%s)
 orfs clean_all > /dev/null 2>&1
@@ -38,7 +43,9 @@ if [ "${PNR_STAGE:-}" = synth ]; then
   exit 0
 fi
 if ! orfs finish > "$work/flow.log" 2>&1; then
-  fail "flow, see $work/flow.log" "$(grep -m 5 -E '\[ERROR|^Error|error:' "$work/flow.log")"
+  stage=$(ls -t "$logs" 2> /dev/null | head -n 1)
+  fail "flow stopped in ${stage:-no stage}, see $work/flow.log" \
+    "$(grep -m 5 -E '\[ERROR|^Error|error:' "$work/flow.log")"
 fi
 
 # REPORT
