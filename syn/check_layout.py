@@ -16,7 +16,7 @@ SECTIONS = {
     "hold slow": re.compile(rf"hold slow: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
     "setup fast": re.compile(rf"setup fast: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
     "hold fast": re.compile(rf"hold fast: worst slack {NUMBER} ns, (\S+) -> (\S+)$"),
-    "electrical": re.compile(r"electrical: (\d+) slew, (\d+) capacitance, (\d+) fanout violations$"),
+    "electrical": re.compile(r"electrical: (\d+) slew, (\d+) capacitance violations$"),
 }
 OPEN_NET = re.compile(r"open net: (\S+)$")
 
@@ -61,14 +61,16 @@ def read_route(path, problems):
 
 
 def read_antennas(path, problems):
+    # The antenna report file stays empty when there is no violation, so the
+    # count is the last one that the routing log prints.
     if not path.is_file():
         problems.append(f"{path} missing")
         return None
-    match = re.search(r"Found (\d+) net violations", path.read_text(errors="replace"))
-    if not match:
+    counts = re.findall(r"ANT-0002\] Found (\d+) net violations", path.read_text(errors="replace"))
+    if not counts:
         problems.append(f"{path.name} has no net violation count")
         return None
-    return int(match.group(1))
+    return int(counts[-1])
 
 
 def main():
@@ -78,13 +80,12 @@ def main():
     work = Path(sys.argv[1])
     design = sys.argv[2]
     logs = work / "logs" / "ihp-sg13g2" / design / "base"
-    reports = work / "reports" / "ihp-sg13g2" / design / "base"
     name = f"pnr {design}"
 
     problems = []
     layout = read_layout(logs / "layout.log", problems)
     drc = read_route(logs / "5_2_route.log", problems)
-    antennas = read_antennas(reports / "drt_antennas.log", problems)
+    antennas = read_antennas(logs / "5_2_route.log", problems)
     if problems:
         print(f"FAIL {name} (reports incomplete)")
         for problem in problems:
@@ -94,11 +95,11 @@ def main():
     cells, cell_area, macros, macro_area = layout["size"]
     die_x, die_y, core_x, core_y = layout["die"]
     nets, opens = (int(value) for value in layout["routing"])
-    slew, cap, fanout = layout["electrical"]
+    slew, cap = layout["electrical"]
     print(f"  {cells} cells ({float(cell_area):.0f} um2), {macros} macros ({float(macro_area):.0f} um2)")
     print(f"  die {die_x} x {die_y} um, core {core_x} x {core_y} um, "
           f"utilization {layout['utilization'][0]} %")
-    print(f"  electrical violations: {slew} slew, {cap} capacitance, {fanout} fanout")
+    print(f"  electrical violations: {slew} slew, {cap} capacitance")
     print(f"  antenna net violations after routing: {antennas}")
 
     # PASS CRITERIA

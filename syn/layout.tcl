@@ -95,6 +95,7 @@ foreach scene {slow fast} {
 }
 
 # ELECTRICAL
+# The fanout count is left out because sta::max_fanout_violation_count crashes
+# this OpenROAD build on the final database after read_spef.
 puts "LAYOUT electrical: [sta::max_slew_violation_count] slew,\
-  [sta::max_capacitance_violation_count] capacitance,\
-  [sta::max_fanout_violation_count] fanout violations"
+  [sta::max_capacitance_violation_count] capacitance violations"
