@@ -1,9 +1,26 @@
+[tasks]
+frame
+tags
+order
+grid
+tracked
+
 [options]
-mode bmc
-depth 300
+frame: mode prove
+tags: mode prove
+tags: depth 3
+order: mode prove
+grid: mode bmc
+grid: depth 300
+tracked: mode bmc
+tracked: depth 300
 
 [engines]
-abc scorr; dc2; bmc3
+frame: abc scorr; dc2; pdr
+tags: smtbmc yices
+order: abc scorr; dc2; pdr
+grid: abc scorr; dc2; bmc3
+tracked: abc scorr; dc2; bmc3
 
 [script]
 read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p --blackboxed-module mtf_rz_seed --blackboxed-module mtf_kf_recip --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v event_once_prop.sv
@@ -62,6 +79,19 @@ async2sync
 flatten
 opt_clean
 opt_expr -mux_undef
+
+# Assertions of the task
+frame: select -set keep n:track_in_frame n:trailer_in_frame n:trailer_last n:trailer_count n:header_closes_frame
+tags: select -set keep n:trailer_tag_matches n:inv_*
+order: select -set keep n:header_in_order n:header_track_cap
+grid: select -set keep n:header_on_grid n:frame_no_gap
+tracked: select -set keep n:header_not_early n:header_on_time n:tracks_follow n:trailer_follows
+frame: select -assert-count 5 t:$assert @keep %i
+tags: select -assert-count 9 t:$assert @keep %i
+order: select -assert-count 2 t:$assert @keep %i
+grid: select -assert-count 2 t:$assert @keep %i
+tracked: select -assert-count 4 t:$assert @keep %i
+delete t:$assert @keep %d
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean

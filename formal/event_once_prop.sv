@@ -227,6 +227,79 @@ module event_once_prop (
   assert property (@(posedge clk) disable iff (!rst_n)
       !m_axis_tvalid || m_axis_tlast == (m_axis_tuser == OBEAT_TRAILER));
 
+  // OUTPUT FRAME INVARIANTS
+  // The frame state of mtf_out against the frame seen at the port, so that
+  // the frame checks close by induction. They are proved with them.
+  localparam [2:0] OUT_RESUME = 3'd0;
+  localparam [2:0] OUT_IDLE = 3'd1;
+  localparam [2:0] OUT_TRACK = 3'd2;
+  localparam integer RECORD_PTR_W = $clog2(RECORD_DEPTH) + 1;
+  localparam integer DUE_DEPTH = 8;  // due queue of mtf_out in the small configuration
+  localparam integer DUE_PTR_W = $clog2(DUE_DEPTH) + 1;
+
+  logic [1:0] sync_expected;
+  logic [RECORD_PTR_W-1:0] record_count;
+  logic [RECORD_PTR_W-1:0] due_count;
+  logic [RECORD_PTR_W-1:0] stored_waiting;
+  logic [DUE_PTR_W-1:0] due_queue_count;
+  logic [TAG_W-1:0] head_tag;
+  logic held_header;
+  logic held_trailer;
+  logic held_track;
+
+  assign sync_expected = cycle_reg == CYCLE_W'(RESET_CYCLES) ? 2'b00 :
+      cycle_reg == CYCLE_W'(RESET_CYCLES + 1) ? 2'b01 : 2'b11;
+  assign record_count = u_dut.u_out.rec_wr_reg - u_dut.u_out.rec_rd_reg;
+  assign due_count = u_dut.u_out.rec_due_reg - u_dut.u_out.rec_rd_reg;
+  assign due_queue_count = u_dut.u_out.dueq_wr_reg - u_dut.u_out.dueq_rd_reg;
+  assign head_tag = u_dut.u_out.rec_tag_reg[u_dut.u_out.rec_rd_reg[RECORD_PTR_W-2:0]];
+  assign held_header = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_HEADER;
+  assign held_trailer = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_TRAILER;
+  assign held_track = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_TRACK;
+
+  // Stored records still waiting in the due queue
+  always_comb begin
+    stored_waiting = '0;
+    for (int entry = 0; entry < DUE_DEPTH; entry++) begin
+      if (DUE_PTR_W'(entry) < due_queue_count &&
+          u_dut.u_out.dueq_stored_reg[(u_dut.u_out.dueq_rd_reg + DUE_PTR_W'(entry)) % DUE_DEPTH]) begin
+        stored_waiting = stored_waiting + 1'b1;
+      end
+    end
+  end
+
+  inv_reset_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_dp_reset_sync.stage_reg == sync_expected &&
+      u_dut.u_reg_reset_sync.stage_reg == sync_expected);
+  inv_open_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_out.frame_open_reg == frame_open_reg);
+  inv_due_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_queue_count <= DUE_PTR_W'(DUE_DEPTH) &&
+      stored_waiting == u_dut.u_out.rec_wr_reg - u_dut.u_out.rec_due_reg);
+  inv_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count <= RECORD_PTR_W'(RECORD_DEPTH) && due_count <= record_count);
+  inv_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_out.state_reg != OUT_RESUME || (!u_dut.u_out.o_valid_reg && !frame_open_reg));
+  inv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_out.state_reg != OUT_IDLE ||
+      (u_dut.u_out.o_valid_reg ? held_trailer && frame_open_reg &&
+       u_dut.u_out.o_data_reg[OTRL_TAG_LSB+:TAG_W] == frame_tag_reg : !frame_open_reg));
+  inv_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_out.state_reg != OUT_TRACK ||
+      (due_count != '0 && (held_header ?
+       !frame_open_reg && u_dut.u_out.o_data_reg[OHDR_TAG_LSB+:TAG_W] == head_tag :
+       frame_open_reg && frame_tag_reg == head_tag && (held_track || !u_dut.u_out.o_valid_reg))));
+  inv_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_out.state_reg == OUT_RESUME || u_dut.u_out.state_reg == OUT_IDLE ||
+      u_dut.u_out.state_reg == OUT_TRACK);
+
   // HEADERS ON THE GRID
   // With tready high since reset, a header leaves only in the cycle due for
   // some slot, and every frame runs without a gap.
