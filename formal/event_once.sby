@@ -82,13 +82,13 @@ opt_expr -mux_undef
 
 # Assertions of the task
 frame: select -set keep n:track_in_frame n:trailer_in_frame n:trailer_last n:trailer_count n:header_closes_frame
-tags: select -set keep n:trailer_tag_matches n:inv_*
-order: select -set keep n:header_in_order n:header_track_cap
+tags: select -set keep n:trailer_tag_matches n:header_track_cap n:inv_*
+order: select -set keep n:header_in_order
 grid: select -set keep n:header_on_grid n:frame_no_gap
 tracked: select -set keep n:header_not_early n:header_on_time n:tracks_follow n:trailer_follows
 frame: select -assert-count 5 t:$assert @keep %i
-tags: select -assert-count 9 t:$assert @keep %i
-order: select -assert-count 2 t:$assert @keep %i
+tags: select -assert-count 15 t:$assert @keep %i
+order: select -assert-count 1 t:$assert @keep %i
 grid: select -assert-count 2 t:$assert @keep %i
 tracked: select -assert-count 4 t:$assert @keep %i
 delete t:$assert @keep %d

@@ -300,6 +300,54 @@ module event_once_prop (
       u_dut.u_out.state_reg == OUT_RESUME || u_dut.u_out.state_reg == OUT_IDLE ||
       u_dut.u_out.state_reg == OUT_TRACK);
 
+  // TRACK COUNT INVARIANTS
+  // Every count that can reach a header is at most N_TRACK, from the event
+  // queue of mtf_track_sel to the output register.
+  localparam integer SELECT_DEPTH = 4;  // event queue of mtf_track_sel
+  localparam integer SELECT_PTR_W = $clog2(SELECT_DEPTH) + 1;
+
+  logic [SELECT_PTR_W-1:0] select_waiting;
+  logic [SELECT_PTR_W-1:0] select_open;
+  logic select_counts_ok;
+  logic record_counts_ok;
+
+  assign select_waiting = u_dut.u_track_sel.evq_wr_reg - u_dut.u_track_sel.evq_iss_reg;
+  assign select_open = u_dut.u_track_sel.evq_col_reg - u_dut.u_track_sel.evq_iss_reg;
+
+  always_comb begin
+    select_counts_ok = 1'b1;
+    for (int entry = 0; entry < SELECT_DEPTH; entry++) begin
+      if (SELECT_PTR_W'((entry - u_dut.u_track_sel.evq_iss_reg) % SELECT_DEPTH) < select_waiting &&
+          u_dut.u_track_sel.evq_done_reg[entry] &&
+          u_dut.u_track_sel.evq_n_tracks_reg[entry] > NCAND_W'(N_TRACK)) begin
+        select_counts_ok = 1'b0;
+      end
+    end
+    record_counts_ok = 1'b1;
+    for (int entry = 0; entry < RECORD_DEPTH; entry++) begin
+      if (RECORD_PTR_W'((entry - u_dut.u_out.rec_rd_reg) % RECORD_DEPTH) < record_count &&
+          u_dut.u_out.rec_sel_done_reg[entry] &&
+          u_dut.u_out.rec_n_tracks_reg[entry] > NCAND_W'(N_TRACK)) begin
+        record_counts_ok = 1'b0;
+      end
+    end
+  end
+
+  inv_select_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_waiting <= SELECT_PTR_W'(SELECT_DEPTH) && select_open <= select_waiting);
+  inv_select_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) select_counts_ok);
+  inv_select_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_dut.u_track_sel.m_sel_valid || u_dut.u_track_sel.m_sel_n_tracks <= NCAND_W'(N_TRACK));
+  inv_record_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) record_counts_ok);
+  inv_held_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !held_header ||
+      u_dut.u_out.o_data_reg[OHDR_NTRACKS_LSB+:NCAND_W] <= NCAND_W'(N_TRACK));
+
   // HEADERS ON THE GRID
   // With tready high since reset, a header leaves only in the cycle due for
   // some slot, and every frame runs without a gap.
