@@ -2,14 +2,15 @@
 frame
 tags
 order
-grid
 tracked
+grid
 
 [options]
 frame: mode prove
 tags: mode prove
 tags: depth 3
-order: mode prove
+order: mode bmc
+order: depth 300
 grid: mode bmc
 grid: depth 300
 tracked: mode bmc
@@ -18,7 +19,7 @@ tracked: depth 300
 [engines]
 frame: abc scorr; dc2; pdr
 tags: smtbmc yices
-order: abc scorr; dc2; pdr
+order: abc scorr; dc2; bmc3
 grid: abc scorr; dc2; bmc3
 tracked: abc scorr; dc2; bmc3
 
