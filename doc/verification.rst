@@ -986,9 +986,13 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        one frame whose header leaves in cycle ``S + D_OUT`` (not before) with
        the slot's tag and the lane's event and bunch IDs, whose tracks
        follow and whose trailer counts all of them.
-     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300, any ``tready``
-     - Not decided: no failure in steps 0 to 291, step 292 not finished
-     - Time-out at 20 min (11 min of CPU), load about 22
+     - Five tasks (see `Tasks of event_once`_): abc pdr and smtbmc
+       k-induction depth 3 for the framing, tags and track counts, abc bmc3
+       depth 300 for the header order and timing, any ``tready``
+     - ``frame`` and ``tags`` PASS. Not decided: no failure in steps 0 to
+       295 (``order``) and 0 to 292 (``tracked``), ``grid`` not started
+     - Time-out at 20 min (40 min of CPU), ``frame`` done in 3.5 min and
+       ``tags`` in 3.0 min
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1017,6 +1021,49 @@ run together under ``make -j``.
 passed before the whole small top could elaborate. It stays beside
 ``event_once`` until that proof is decided.
 
+Tasks of event_once
+~~~~~~~~~~~~~~~~~~~
+
+The 14 assertions of ``event_once`` are split into five SymbiYosys tasks,
+which ``make formal/event_once`` runs two at a time. Each task deletes the
+other assertions before the cone is taken, so its solver sees only the logic
+that its own assertions read. The wrapper, the assumptions and the cuts are
+the same in every task, and the invariants of the ``tags`` task are
+assertions, so no task adds an assumption.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 30 20
+
+   * - Task
+     - Assertions
+     - Engine, mode, depth
+     - Result
+   * - ``frame``
+     - ``track_in_frame``, ``trailer_in_frame``, ``trailer_last``,
+       ``trailer_count``, ``header_closes_frame``
+     - abc pdr after ``scorr`` and ``dc2``, prove, unbounded
+     - PASS
+   * - ``tags``
+     - ``trailer_tag_matches``, ``header_track_cap`` and the 13 ``inv_``
+       invariants (see `Induction invariants`_)
+     - smtbmc yices, prove, k-induction depth 3
+     - PASS
+   * - ``order``
+     - ``header_in_order``
+     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
+     - Not decided: no failure in steps 0 to 295, step 296 not finished
+   * - ``tracked``
+     - ``header_not_early``, ``header_on_time``, ``tracks_follow``,
+       ``trailer_follows``
+     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
+     - Not decided: no failure in steps 0 to 292, step 293 not finished
+   * - ``grid``
+     - ``header_on_grid``, ``frame_no_gap``
+     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
+     - Not started in ``make`` before the time-out. Run alone, no failure
+       in steps 0 to 292, step 293 not finished in 5 minutes
+
 Depths
 ~~~~~~
 
@@ -1036,11 +1083,14 @@ output, including the reuse of the resource that the proof is about.
   is set in cycle 7 at the earliest), its slot centre is that cycle and the
   frame header leaves ``SLOT_START + D_OUT = 283`` cycles later, in cycle
   292, with at most ``N_TRACK`` tracks and the trailer by cycle 297 while
-  ``tready`` is high. Depth 300 holds the whole frame of the first event
-  and no header of a later event, whose slot centre is at least 36 cycles
-  later. The order of headers, the reuse of the record FIFO and a frame cut
-  by the next due event are therefore not reached by this proof, and are
-  left to the concurrent twin in simulation.
+  ``tready`` is high. Depth 300 of the ``order``, ``tracked`` and ``grid``
+  tasks holds the whole frame of the first event and no header of a later
+  event, whose slot centre is at least 36 cycles later. The order of later
+  headers, their timing and a frame cut by the next due event are therefore
+  not reached by these tasks, and are left to the concurrent twin in
+  simulation. The ``frame`` and ``tags`` tasks hold for every reachable
+  state, so their checks cover every frame, the reuse of the record FIFO
+  included.
 
 An induction depth has no such bound. It only needs to reach back to the
 state that the invariants do not give:
@@ -1178,6 +1228,16 @@ proved together with the properties, so they assume nothing.
 - ``stub_buf_banks``: bank states, ages, tags and good lanes, the commit
   flags, the fill and replay pointers, the record pipeline, the tracked
   event and its stub in the lane RAM.
+- ``event_once`` (``tags`` task): the two reset synchronizers against the
+  cycle count since power-up, the open-frame flag of ``mtf_out`` against
+  the frame seen at the port, the due queue (at most 8 entries, with as many
+  stored entries as records not yet due), the record FIFO (at most 16
+  records, the due ones among them), and the frame state. A header held in
+  the output register carries the tag of the head record, an open frame has
+  the head record's tag, and a held trailer carries the open frame's tag.
+  Every track count from the event queue of ``mtf_track_sel`` to the header
+  in the output register is at most ``N_TRACK``. The wrapper reads these
+  registers by hierarchical name.
 
 Vacuity
 ~~~~~~~
@@ -1250,33 +1310,43 @@ proof has no vacuity check at its output.
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``event_once`` is not decided at depth 300. With the cuts the front end
-  takes under 2 minutes, and the cone is about 2,900 flops and 38,000 gates
-  with 4,300 free inputs per step. In ``make formal/event_once`` the solver
-  found no failure in steps 0 to 291, which hold the event chain of the
-  first event up to its selection result, 13 minutes after the start. Step
-  292 is the first in which a header can leave, and it had not finished 7
-  minutes later, when the time-out of 20 minutes ended the run (11 minutes
-  of CPU in all, at a load of about 22). With ``tready`` held high step 292
-  did not finish in 7 minutes either. ``make formal`` fails on the proof,
-  and the frame of the first event, with every output property, is not
-  checked by it. These attempts did not decide it either:
+- ``event_once`` is not decided. The ``frame`` and ``tags`` tasks prove 7
+  of the 14 assertions for every reachable state of the cut model, but the
+  header order and timing checks of the ``order``, ``tracked`` and ``grid``
+  tasks stall in the bounded run at the steps in which the first header can
+  leave (292 and later), so ``make formal/event_once`` ends at the time-out
+  of 20 minutes and ``make formal`` fails on the proof. Every frame is
+  checked for framing, tags and track counts. The header order holds up to
+  step 295 and the checks of the tracked event up to step 292, which reach
+  only the earliest first header (cycle 292) and not its tracks, and the
+  grid checks did not run. With the cuts the front end takes
+  about a minute per task, and the cone of a header task is about 1,800
+  flops and 2,900 free inputs per step (2,800 and 4,150 for ``tracked``,
+  which reads the event and bunch IDs). With ``-j 2`` the front ends
+  of all five tasks run first, so ``grid`` had no slot for its solver
+  before the time-out. These attempts did not decide the header checks
+  either:
 
-  - ``bmc3`` without ``scorr`` did not finish step 263 in 3 minutes. Before
-    the undefined defaults were resolved it reached step 289 in 17 minutes
-    with ``tready`` held high.
+  - All 14 assertions in one ``bmc3`` run found no failure in steps 0 to
+    291 in 13 minutes, and step 292 had not finished 7 minutes later, also
+    with ``tready`` held high. Without ``scorr`` step 263 did not finish in
+    3 minutes.
   - Helper lemmas that tie the marker of every stage to the slot grid,
     asserted and used as facts in the later steps, made every step from
     about 50 on cost more than 10 s. ``smtbmc`` with yices, which takes
     checked assertions as facts by itself, took 10 s per step by step 45
     with the same lemmas.
-  - Without ``frame_no_gap``, ``tracks_follow`` and ``trailer_follows``
-    step 292 did not finish in 9 minutes either, so the checks of the
-    first header, and not those of its tracks, hold the solver there.
-  - ``abc pdr`` proved ``track_in_frame``, ``trailer_in_frame``,
-    ``trailer_last`` and ``trailer_count`` for every reachable state of the
-    cut model in 13 minutes and had not proved the other ten when it was
-    stopped.
+  - ``abc pdr`` after ``scorr`` and ``dc2``, one assertion at a time, did
+    not prove ``header_in_order`` in 150 s, nor ``frame_no_gap``,
+    ``header_not_early``, ``header_on_time``, ``tracks_follow`` and
+    ``trailer_follows`` in 100 s each. ``header_on_grid`` was still in
+    frame 74 after 220 s of CPU.
+  - The header checks need invariants that tie the record of
+    ``mtf_stub_buf`` and the due queue of ``mtf_out`` to the slot grid, the
+    tags of the records from the tag counter of ``mtf_link_rx`` to the due
+    queue, and the selection results of ``mtf_track_sel`` to the head
+    record, so that every frame ends before the next one is due. They were
+    not written.
 - ``event_once`` resets only at power-up and keeps the slot timer locked
   (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
   header).
