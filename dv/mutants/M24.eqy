@@ -8,7 +8,7 @@ proc
 opt_clean -purge
 
 [gate]
-read_slang -Ibuild/mutants/M24/rtl -DMTF_SMALL build/mutants/M24/rtl/mtf_stub_collect.v build/mutants/M24/rtl/mtf_stub_collect_cand.v --top mtf_stub_collect --blackboxed-module mtf_stub_collect_cand
+read_slang -Ibuild/mutants/eqy/M24/rtl -DMTF_SMALL build/mutants/eqy/M24/rtl/mtf_stub_collect.v build/mutants/eqy/M24/rtl/mtf_stub_collect_cand.v --top mtf_stub_collect --blackboxed-module mtf_stub_collect_cand
 hierarchy -top mtf_stub_collect
 proc
 opt_clean -purge
