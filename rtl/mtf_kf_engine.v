@@ -118,6 +118,7 @@ module mtf_kf_engine (
           .DEPTH(KF_RING)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .we   (start),
           .waddr(ring_slot),
           .wdata(start_row[(l-1)*KF_OP_W+:KF_OP_W]),
@@ -139,6 +140,7 @@ module mtf_kf_engine (
       .DEPTH(KF_RING)
   ) u_meta_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (start),
       .waddr(ring_slot),
       .wdata(start_meta),
@@ -183,6 +185,7 @@ module mtf_kf_engine (
       .DEPTH(KF_RING)
   ) u_p_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (wb_en),
       .waddr(wb_addr),
       .wdata(upd_hit ? upd_p : {P_SEED, P_SEED}),
@@ -196,6 +199,7 @@ module mtf_kf_engine (
       .DEPTH(KF_RING)
   ) u_x_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (wb_en),
       .waddr(wb_addr),
       .wdata({upd_sat, upd_x}),

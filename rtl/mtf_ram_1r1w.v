@@ -5,6 +5,7 @@ module mtf_ram_1r1w #(
     parameter integer DEPTH = 64
 ) (
     input  wire                         clk,
+    input  wire                         rst_n,
     input  wire                         we,
     input  wire [$clog2(DEPTH) - 1 : 0] waddr,
     input  wire [        WIDTH - 1 : 0] wdata,
@@ -90,8 +91,13 @@ module mtf_ram_1r1w #(
 
       // read port
       // A read of the address written in the same cycle returns the old word.
+      // The read register is cleared by reset although no user reads it
+      // before a read. Synthesis can fold the users' selects around it into
+      // logic that a gate-level simulation resolves only for a known value.
       always @(posedge clk) begin
-        if (re) begin
+        if (!rst_n) begin
+          rdata_reg <= {WIDTH{1'b0}};
+        end else if (re) begin
           rdata_reg <= mem[raddr];
         end
       end
@@ -147,7 +153,9 @@ module mtf_ram_1r1w #(
 
       // read row select
       always @(posedge clk) begin
-        if (re) begin
+        if (!rst_n) begin
+          read_row_reg <= {ROW_W{1'b0}};
+        end else if (re) begin
           read_row_reg <= read_row;
         end
       end

@@ -248,6 +248,7 @@ module mtf_stub_buf (
           .DEPTH(N_BANK * N_STUB)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .we   (write_en[lane_index]),
           .waddr({write_bank, write_slot[lane_index][SLOT_W-1:0]}),
           .wdata(s_fs_stub[lane_index*FSTUB_W+:FSTUB_W]),

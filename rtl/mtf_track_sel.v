@@ -364,6 +364,7 @@ module mtf_track_sel (
             .DEPTH(ROWS)
         ) u_ram (
             .clk  (clk),
+            .rst_n(rst_n),
             .we   (hit0 || hit1),
             .waddr(hit0 ? wr_entry[1+:ROW_W] : wr_entry[ENTRY_W+1+:ROW_W]),
             .wdata(hit0 ? wr_data[0+:RES_W] : wr_data[RES_W+:RES_W]),
