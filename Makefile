@@ -351,8 +351,9 @@ gate_netlist = $(GATE_BUILD)/synth/$(1)/netlist.v
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(call gate_netlist,$(GATE_TOP)))
 
-# On the small-top netlist the case still gives unknown selection fields in
-# the first header and then an unknown m_axis_tvalid (listed in README.md).
+# On netlists built before the RAM read registers were reset, the case gives
+# unknown selection fields in the first header and then an unknown
+# m_axis_tvalid (listed in README.md). It has not been rerun since.
 KNOWN_FAIL += gate/tb_gate_case
 
 .PHONY: gate gate-none gate-rtl

@@ -315,7 +315,7 @@ the else branch of an ``if`` on an unknown condition, so the RTL run is more
 optimistic than the netlist run. It is fast enough for the whole case
 (``make gate-rtl GATE_EVENTS=200``).
 
-Two kinds of unknown value have been found on the small top, and both were
+Three kinds of unknown value have been found on the small top, and all were
 removed in the RTL:
 
 - A shift by an unknown amount is unknown even when the shifted value is
@@ -325,6 +325,21 @@ removed in the RTL:
   that cancel only when the register is known. The lane CRC of
   ``mtf_link_lane`` is reseeded by every header, but the netlist of lane 0
   still read the unknown old value, so the CRC register is now reset.
+- The same folding happens around RAM read data. In ``mtf_kf_engine`` the
+  start select of the covariance seed and the layer operand were merged into
+  the product ``df_in * in_a`` of the r-phi view, which then read the P and
+  layer RAM read registers before their first read. The first fits of an
+  engine left with unknown QPT, PHI0 and r-phi chi-square fields, and the
+  selection result built from it had unknown N_TRACKS, TRACK_OVF and SAT.
+  The read register of the ``mtf_ram_1r1w`` flop model is now cleared by
+  reset. This removes simulation pessimism only, because the netlist gives
+  the right value for any known register content.
+
+The last change has been checked on the ``mtf_kf_engine`` netlist alone, in a
+copy whose RAM read registers were given a reset, with the engine inputs of
+the RTL run of ``tb_gate_case`` replayed. The netlists of ``make gate``
+have not yet been rebuilt with it, so ``gate/tb_gate_case`` stays a known
+failure until they are.
 
 Test plan
 ---------
