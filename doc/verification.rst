@@ -328,12 +328,12 @@ removed in the RTL:
 - The same folding happens around RAM read data. In ``mtf_kf_engine`` the
   start select of the covariance seed and the layer operand were merged into
   the product ``df_in * in_a`` of the r-phi view, which then read the P and
-  layer RAM read registers before their first read. The first fits of an
-  engine left with unknown QPT, PHI0 and r-phi chi-square fields, and the
-  selection result built from it had unknown N_TRACKS, TRACK_OVF and SAT.
+  layer RAM read registers before their first read. The first fits of each
+  engine came out with unknown QPT, PHI0 and r-phi chi-square fields, and the
+  selection result built from them had unknown N_TRACKS, TRACK_OVF and SAT.
   The read register of the ``mtf_ram_1r1w`` flop model is now cleared by
-  reset. This removes simulation pessimism only, because the netlist gives
-  the right value for any known register content.
+  reset. This removes simulation pessimism only, because a start selects the
+  seed, so any known content of the register gives the same result.
 
 The last change has been checked on the ``mtf_kf_engine`` netlist alone, in a
 copy whose RAM read registers were given a reset, with the engine inputs of

@@ -91,9 +91,9 @@ module mtf_ram_1r1w #(
 
       // read port
       // A read of the address written in the same cycle returns the old word.
-      // The read register is cleared by reset although no user reads it
-      // before a read. Synthesis can fold the users' selects around it into
-      // logic that a gate-level simulation resolves only for a known value.
+      // The read register is cleared by reset, although no user takes its
+      // data before the first read. Synthesis can merge a user's select into
+      // logic that a gate-level simulation resolves only for known data.
       always @(posedge clk) begin
         if (!rst_n) begin
           rdata_reg <= {WIDTH{1'b0}};
