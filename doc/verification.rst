@@ -335,11 +335,14 @@ removed in the RTL:
   reset. This removes simulation pessimism only, because a start selects the
   seed, so any known content of the register gives the same result.
 
-The last change has been checked on the ``mtf_kf_engine`` netlist alone, in a
-copy whose RAM read registers were given a reset, with the engine inputs of
-the RTL run of ``tb_gate_case`` replayed. The netlists of ``make gate``
-have not yet been rebuilt with it, so ``gate/tb_gate_case`` stays a known
-failure until they are.
+The last change has been checked on copies of the old netlists whose RAM
+read registers were given a reset. On the ``mtf_kf_engine`` netlist alone,
+with the engine inputs of the RTL run of ``tb_gate_case`` replayed, the
+first fits matched the RTL. On the small top, ``tb_gate_case`` received all
+17 beats equal to the model's, but the run was stopped at cycle 3900, before
+its 200 quiet cycles. The netlists of ``make gate`` have not yet been rebuilt
+with the change, so ``gate/tb_gate_case`` stays a known failure until they
+are.
 
 Test plan
 ---------
