@@ -457,7 +457,11 @@ The RAMs sit behind two wrappers, ``mtf_ram_1p`` and ``mtf_ram_1r1w``. A user
 of ``mtf_ram_1r1w`` must never read and write one address in the same cycle,
 because the 2P macro then returns undefined data, and a bound assertion checks
 this on every instance in every test. The 1P macro leaves its read data
-unchanged in a write cycle, and so does the wrapper's flop model.
+unchanged in a write cycle, and so does the wrapper's flop model. The flop
+model of ``mtf_ram_1r1w`` clears its read register in reset, and the macro
+branch its row select. Without this, synthesis folded the Kalman engine's
+start select into a multiplier that reads RAM outputs never read before, and
+a gate-level simulation from unknown values gave unknown fits.
 
 Area
 ----

@@ -542,7 +542,7 @@ model shows what the case is about. These cases and the three control cases
        the stubs' radii need not match ``R_NOM`` and ``Z_WIN``, ``Z0_WIN`` and
        ``COT_WIN`` are at their maximum. Track ``SAT``, header ``SAT`` and
        ``STATUS.KF_SAT`` are checked
-     - Passes in ``make top/kf_saturation``, not yet run by ``.ci/run``
+     - Passes in ``make top/kf_saturation``
    * - ``en_stub_window``
      - Every lane full, in consecutive slots. ``CTRL.EN`` is cleared 20 cycles
        after the headers of slot 11, when every frame has sent 19 of its 32
@@ -559,20 +559,20 @@ model shows what the case is about. These cases and the three control cases
        interface specification) and return the reset value. The header must
        be accepted at that edge and discarded, since ``CTRL.EN`` is 0 after
        the reset
-     - Passes in ``make top/reset_apb_edges``, not yet run by ``.ci/run``
+     - Passes in ``make top/reset_apb_edges``
    * - ``reset_apb_write``
      - As ``reset_apb_edges``, with a write of 300 to ``CHI2_CUT`` in place of
        the read. The write must complete at the same edge and take effect on
        the reset registers, so ``CHI2_CUT`` reads 300 and every other
        register its reset value
-     - Passes in ``make top/reset_apb_write``, not yet run by ``.ci/run``
+     - Passes in ``make top/reset_apb_write``
    * - ``fit_load_phases``
      - 12 groups of 8 events of 48 six-layer fits in consecutive slots. Five
        empty slots between groups unlock the slot timer, and group ``g`` sends
        its frames ``g`` cycles into the slot, so the events meet every phase
        of the 96-cycle start calendar. No fit may be dropped (``FIT_DROP_CNT``
        0)
-     - Passes in ``make top/fit_load_phases``, not yet run by ``.ci/run``
+     - Passes in ``make top/fit_load_phases``
 
 Coverage
 --------
@@ -675,10 +675,10 @@ clone, over every check of ``make test``, the unit benches included.
    * - ``mtf_kf_update``
      - 271 of 271
      - 100.0
-     - 43 of 44
-     - 97.7
+     - 42 of 44
+     - 95.5
    * - ``mtf_link_lane``
-     - 137 of 137
+     - 138 of 138
      - 100.0
      - 43 of 46
      - 93.5
@@ -698,7 +698,7 @@ clone, over every check of ``make test``, the unit benches included.
      - 4 of 4
      - 100.0
    * - ``mtf_ram_1r1w``
-     - 6 of 6
+     - 8 of 8
      - 100.0
      - 4 of 4
      - 100.0
@@ -718,14 +718,14 @@ clone, over every check of ``make test``, the unit benches included.
      - 2 of 2
      - 100.0
    * - ``mtf_rz_filter``
-     - 103 of 103
+     - 102 of 102
      - 100.0
      - 12 of 12
      - 100.0
    * - ``mtf_rz_seed``
-     - 75 of 75
+     - 71 of 71
      - 100.0
-     - 12 of 12
+     - 10 of 10
      - 100.0
    * - ``mtf_stub_buf``
      - 172 of 175
@@ -753,7 +753,7 @@ clone, over every check of ``make test``, the unit benches included.
      -
      -
    * - ``mtf_track_sel``
-     - 84 of 84
+     - 83 of 83
      - 100.0
      - 51 of 54
      - 94.4
@@ -773,10 +773,10 @@ clone, over every check of ``make test``, the unit benches included.
      - 8 of 8
      - 100.0
    * - Total
-     - 2,770 of 2,786
+     - 2,767 of 2,783
      - 99.4
-     - 688 of 704
-     - 97.7
+     - 685 of 702
+     - 97.6
 
 Every design file with procedural code reaches 90 % of lines and branches
 except ``mtf_track_sel_cmp`` at 87.6 % of lines. These points are not
@@ -787,16 +787,16 @@ and the others have not been analysed:
   paths taken when a fit is written for the next event while the comparison
   of the current one ends (``write_next0``, ``write_next1``, ``pair_next``,
   ``to_next``). Not analysed further.
-- ``mtf_kf_update`` (1 branch): the negative arm of the clamp taken when a
+- ``mtf_kf_update`` (2 branches): both arms of the clamp taken when a
   left shift overflows, on the line of mutant M11. The saturation segment of
   ``unit/kf`` drives the largest gain shifts that a hill climb on the model
   found within the job formats: r-phi gains of ``x1`` of up to 2^34 shifted
   left by up to 2 bits, of both signs, and chi-square gains of up to 2^47
   shifted left by up to 16 bits. ``kf_saturation`` reaches chi-square gains
   of 2^41 shifted left by 9 bits at the top level. None of them takes either
-  arm. The positive arm is taken only from the random start values, 5 times
-  in every top-level case and at most once in a unit run, whatever the
-  stimulus. We found no input that reaches the clamp.
+  arm. The positive arm used to be taken from the random start values of the
+  RAM read registers, which are now reset. We found no input that reaches
+  the clamp.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
@@ -1635,11 +1635,10 @@ number of known failures and ``N passed, N failed``, and fails when a check
 failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
-two cores. It is not met yet. Each proof may run for ``FORMAL_TIMEOUT``
-(1,200 s), and most of the five reach it today, so ``formal`` alone takes
-over an hour one proof at a time. The last run from a clean clone, with
-three jobs on the shared machine under a load average of about 20, took
-5,173 s:
+two cores. The last run from a clean clone with the default eight jobs, while
+other jobs held the load average near 18, took 1,766 s and printed ``111
+passed, 0 failed`` with two known failures (``formal/event_once``,
+``mutants/M11``):
 
 .. list-table::
    :header-rows: 1
@@ -1649,30 +1648,27 @@ three jobs on the shared machine under a load average of about 20, took
      - Time
      - Result
    * - ``test``
-     - 3,130 s
-     - 50 passed. The bench compiled almost without help from the compiler
-       cache.
+     - 1,047 s
+     - every check passed, the bench compiled with a cold compiler cache
    * - ``coverage``
-     - 4 s
-     - 3 passed, ``c_saturation`` a known failure
+     - 3 s
+     - lines, branches and 43 of 43 cover points passed
    * - ``mutants``
-     - 1,792 s
-     - 30 passed (28 rows, two eqy proofs), M11 and M28 known failures.
-       The cold shared build took 1,402 s.
-   * - ``lint``
-     - 36 s
-     - 14 passed
-   * - ``elab``
-     - 211 s
-     - 2 passed
+     - 714 s
+     - every row and proof passed, M11 a known failure
+   * - ``lint``, beside ``test``
+     - 156 s
+     - every check passed
+   * - ``elab``, beside ``test``
+     - 630 s
+     - every check passed
    * - ``formal``, beside the others
-     - 4,734 s
-     - ``stub_buf_banks`` passed, ``ht_readout_once`` and ``kf_retire``
-       known failures (time-out), ``out_frames`` failed (time-out as the
-       fourth proof in the queue). ``event_once`` was stopped from outside
-       the run after 18 minutes and printed no line.
+     - 1,586 s
+     - four proofs passed, ``event_once`` a known failure at its 1,200 s
+       time-out
 
-It printed ``100 passed, 1 failed`` with 5 known failures. That run
-predates the check for missing lines, which now counts ``event_once`` as a
-second failure, the ``empty_event`` tests of four rows and
-``mutants/sby/M28``.
+A run pinned to two cores (``taskset -c 6,7``) on an earlier commit of the
+same landing, with the same load from other jobs on the other cores, took
+4,837 s (test 2,857 s, mutants 1,470 s, formal 2,523 s beside them). Its only
+failure was the path of the gate copy in ``dv/mutants/M24.eqy``, fixed
+since.

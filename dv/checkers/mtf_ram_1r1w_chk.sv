@@ -11,8 +11,9 @@ module mtf_ram_1r1w_chk #(
 );
 
   // POWER-UP
-  // The wrapper has no reset, and the enables of its users hold power-up
-  // values until their synchronous reset has passed the reset synchronizer.
+  // The wrapper resets only its read register, and the enables of its users
+  // hold power-up values until their synchronous reset has passed the reset
+  // synchronizer.
   // The check therefore starts at the fifth rising edge. Every bench holds
   // its resets low from time zero for at least four edges.
   localparam integer SETTLE_EDGES = 4;

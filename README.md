@@ -66,17 +66,20 @@ make formal
 
 The test command that CI runs is `.ci/run`. It checks the tools (Verilator
 with `verilator_coverage`, slang, Yosys with `read_slang`, Python 3 with
-NumPy), installs ccache if it can, runs `make lint`, `make test`, `make elab`
-and `make coverage`, and prints `N passed, N failed`. Its last run on a clean
-clone printed `69 passed, 0 failed`, with one known failure, in 4.5 minutes on
-8 cores. An earlier run pinned to two cores (`taskset -c 0,1`), which also
-ran the formal proofs and shared the machine with other heavy jobs, took
-45 minutes. The two-core run was not repeated for this tree. Known failures print
-`KNOWN-FAIL` and are listed below.
+NumPy, SymbiYosys, eqy and the solvers that the proofs name), installs ccache
+if it can, runs `make lint`, `make test`, `make elab`, `make coverage`,
+`make formal` and `make mutants`, and prints `N passed, N failed`. Known
+failures print `KNOWN-FAIL`, do not fail the run and are listed below.
+Its last run on a clean clone of this tree took 29 minutes with the default
+eight jobs and printed `111 passed, 0 failed` with two known failures, while
+other jobs held the machine's load average near 18 (test 17.5 min, formal
+26 min beside the others, mutants 12 min). A run pinned to two cores
+(`taskset -c 6,7`), on a commit of this landing before the RAM read-register
+reset and the path fix of the M24 proof, took 81 minutes under the same
+load and failed only on that path.
 
-`make formal` and `make mutants` are not run by `.ci/run`, because each takes
-over an hour on this machine (see the known issues). The other targets
-outside CI are `make accuracy`, `make synth`, `make pnr` and `make gate`.
+The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
+`make pnr`, `make gate` and `make gate-rtl`.
 
 ## Measured results
 
@@ -93,141 +96,232 @@ requirements'.
 | Unmatched tracks per event, same run | 0.003 | at most 1.0 | same run |
 | Worst latency from an event's last input trailer to its last track, `tready` high | 285 cycles at the candidate cap, 283 on 10,000 muons | at most 320 | `make test CASE=cand_cap`, and the 10,000-muon run above |
 | Throughput, 384 stubs per event, one event every 36 cycles | 1,000 events, no drop | 1,000 events | `make test CASE=full_rate` |
-| Fit load, 48 fits started in every 36-cycle window | 1,000 events, no fit dropped, worst latency 282 | no drop | `make test CASE=fit_full_load` |
+| Fit load, 48 fits started in every 36-cycle window | 1,000 events, no fit dropped, worst latency 282; 96 events over every phase of the start calendar, no fit dropped | no drop | `make test CASE=fit_full_load`, `make test CASE=fit_load_phases` |
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.4 % of lines (2,770 of 2,786), 97.7 % of branches (688 of 704), 42 of 43 cover points hit | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 99.4 % of lines (2,767 of 2,783), 97.6 % of branches (685 of 702), 43 of 43 cover points hit | at least 90 % each | `make coverage` |
 
-The two RTL runs above ran the bench binary that `make test` builds, with
-the arguments that its `fit_accuracy` rule passes, and then
-`model/compare.py`. Both were repeated on this tree and gave the same
-figures.
+The accuracy and efficiency runs ran the bench binary that `make test`
+builds on this tree, with the arguments of its `fit_accuracy` rule, and then
+`model/compare.py`.
+
+Coverage per unit, from `make coverage` in the last CI run (units without
+procedural code are left out):
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `mtf_crc16_64` | 6 of 6 (100.0 %) | none |
+| `mtf_ht_array` | 104 of 104 (100.0 %) | 10 of 10 (100.0 %) |
+| `mtf_ht_rank` | 186 of 186 (100.0 %) | 40 of 40 (100.0 %) |
+| `mtf_ht_readout` | 106 of 106 (100.0 %) | 18 of 18 (100.0 %) |
+| `mtf_ht_window` | 70 of 70 (100.0 %) | 11 of 12 (91.7 %) |
+| `mtf_kf` | 160 of 160 (100.0 %) | 63 of 64 (98.4 %) |
+| `mtf_kf_engine` | 104 of 104 (100.0 %) | 26 of 26 (100.0 %) |
+| `mtf_kf_prep` | 40 of 40 (100.0 %) | 12 of 12 (100.0 %) |
+| `mtf_kf_recip` | 30 of 30 (100.0 %) | 6 of 6 (100.0 %) |
+| `mtf_kf_recip_table` | 261 of 261 (100.0 %) | none |
+| `mtf_kf_update` | 271 of 271 (100.0 %) | 42 of 44 (95.5 %) |
+| `mtf_link_lane` | 138 of 138 (100.0 %) | 43 of 46 (93.5 %) |
+| `mtf_link_rx` | 127 of 127 (100.0 %) | 40 of 40 (100.0 %) |
+| `mtf_out` | 170 of 170 (100.0 %) | 72 of 72 (100.0 %) |
+| `mtf_ram_1p` | 6 of 6 (100.0 %) | 4 of 4 (100.0 %) |
+| `mtf_ram_1r1w` | 8 of 8 (100.0 %) | 4 of 4 (100.0 %) |
+| `mtf_regs` | 133 of 133 (100.0 %) | 36 of 36 (100.0 %) |
+| `mtf_regs_stat` | 54 of 54 (100.0 %) | 12 of 12 (100.0 %) |
+| `mtf_reset_sync` | 5 of 5 (100.0 %) | 2 of 2 (100.0 %) |
+| `mtf_rz_filter` | 102 of 102 (100.0 %) | 12 of 12 (100.0 %) |
+| `mtf_rz_seed` | 71 of 71 (100.0 %) | 10 of 10 (100.0 %) |
+| `mtf_stub_buf` | 172 of 175 (98.3 %) | 55 of 58 (94.8 %) |
+| `mtf_stub_collect` | 82 of 84 (97.6 %) | 22 of 22 (100.0 %) |
+| `mtf_stub_collect_cand` | 39 of 39 (100.0 %) | 16 of 16 (100.0 %) |
+| `mtf_stub_fmt` | 138 of 138 (100.0 %) | 31 of 32 (96.9 %) |
+| `mtf_track_sel` | 83 of 83 (100.0 %) | 51 of 54 (94.4 %) |
+| `mtf_track_sel_cmp` | 78 of 89 (87.6 %) | 39 of 42 (92.9 %) |
+| `mtf_track_sel_rank` | 23 of 23 (100.0 %) | 8 of 8 (100.0 %) |
 
 ## Formal proofs
 
-The proofs run at the small configuration (`make formal`, depths and
-properties in `doc/verification.rst`).
+The proofs run at the small configuration (`make formal`, properties, cuts,
+invariants and depths in `doc/verification.rst`). Times are wall times of
+`make formal/<proof>` on the shared 8-core machine with other jobs running.
 
 | Proof | What | Mode, depth | Result | Measured by |
 |---|---|---|---|---|
-| `stub_buf_banks` | no stub-buffer bank owned by two stages | k-induction 4 | pass, 2.2 min | `make formal/stub_buf_banks` |
-| `kf_retire` | every fit issued to an engine retires exactly once | bmc 136, 44 and 136 (three tasks) | pass, about an hour with the time-out raised | `make formal/kf_retire FORMAL_TIMEOUT=4000` |
-| `ht_readout_once` | readout never emits a cell twice | bmc 150 | pass, 42 min with the time-out raised | `make formal/ht_readout_once FORMAL_TIMEOUT=4000` |
-| `event_once` | every event leaves exactly once, in order, on time, whole small top | bmc 300 | not decided | `make formal/event_once` |
-| `out_frames` | the same framing and timing on `mtf_out` alone | bmc 310 and 240 | pass, 8.4 min | `make formal/out_frames` |
-
-The run times were taken on the shared machine under load.
+| `stub_buf_banks` | no stub-buffer bank owned by two stages | k-induction 4 | pass, 16 s | `make formal/stub_buf_banks` |
+| `kf_retire` | every fit issued to an engine retires exactly once, every event's fits | k-induction 3, three tasks, `mtf_kf_update` cut | pass, 3.0 to 3.8 min | `make formal/kf_retire` |
+| `ht_readout_once` | readout never emits a cell twice | k-induction 36, cell masks cut | pass, 3.4 to 4.4 min | `make formal/ht_readout_once` |
+| `event_once` | every event leaves exactly once, in order, on time, whole small top with the datapath cut | five tasks: abc pdr and k-induction 3 (7 of 14 assertions), bmc 300 (header order and timing) | not decided: 7 assertions proven in 3.5 min, the header checks reach steps 292 to 295 by the 20 min time-out | `make formal/event_once` |
+| `out_frames` | the same framing and timing on `mtf_out` alone | bmc 272 (`tready` high) and 240 (any `tready`) | pass, 5.6 min | `make formal/out_frames` |
 
 ## Mutants
 
-`dv/mutants/table.rst` holds 30 deliberate test bugs, each planted in a copy
-of `rtl/` by `make mutants`. Of the 30 rows, 22 are killed by their test, 2
-are proven equivalent with eqy (M01, M30), 2 are waived with their reasons
-(M03, M24), 2 have left the table (M22, whose text is in no committed version
-of its file, and M25, which does not build), and 2 survive (M11, M28). The
-full run took 83 minutes on the shared 8-core machine. M14 survived it and
-was then killed by `relock_traffic`, run on that row alone.
+`dv/mutants/table.rst` holds 30 deliberate test bugs. `make mutants` checks
+each row with Verilator's front end, plants the rows that build together in
+one copy of `rtl/` behind a select per row (`+mutant=<n>`), builds each bench
+once from that copy and runs each row's test with its select. The product
+RTL is never changed. Of the 30 rows, 22 are killed, 3 are proven equivalent
+with eqy (M01, M30, and M24 in the small configuration), 2 are waived with
+their reasons (M03, M28), 2 have left the table (M22, whose text is in no
+committed version of its file, and M25, which does not build) and 1 survives
+(M11, a known failure). `mutants/sby/M28` proves the premise of the M28
+waiver on the mutant. The target took about 10 minutes with three jobs and a
+warm compiler cache and 31 minutes with a cold one on the shared machine
+(`make mutants MUTANT_JOBS=3`).
 
-## Synthesis and layout
+## Synthesis
 
 Synthesis for IHP SG13G2 at 80 MHz (`make synth SYNTH_TOP=<unit>`, slow
-corner, before placement and without wire parasitics, so the slack is
-optimistic). The cell counts are after the timing step has replaced the
-buffers of synthesis with its own repair, except where marked.
+corner, timing of data pins before placement and without wire parasitics).
+Cells and area are counted after the timing step has replaced the buffers of
+synthesis with its own repair. `mtf_ht` and `mtf_kf` are joined from part
+netlists, because a flat run of either does not fit in the machine's 24 GB.
+`mtf_kf` was timed with its glue and engine 0 linked and the other seven
+engines as port shells, and its totals add eight times the engine.
 
 | Unit | Cells | Flip-flops | Area (um^2) | SRAM macros | Worst reg-to-reg slack | Measured by |
 |---|---|---|---|---|---|---|
-| `mtf_regs` | 35,402 | 8,012 | 754,930 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
-| `mtf_kf_engine`, one of eight | 216,649 | 23,630 | 3,415,579 | 0 | +3.78 ns | `make build/synth/mtf_kf_engine/netlist.v SYNTH_LIST=rtl/mtf_kf.f` |
+| `mtf_link_rx` | 45,326 | 12,485 | 1,165,712 | 0 | +7.67 ns | `make synth SYNTH_TOP=mtf_link_rx` |
+| `mtf_stub_fmt` | 88,210 | 4,454 | 1,084,614 and 1,615,652 of macros | 32 (1P 64x64) | +5.34 ns | `make synth SYNTH_TOP=mtf_stub_fmt` |
+| `mtf_stub_buf` | 5,864 | 996 | 109,303 and 3,451,233 of macros | 60 (2P 256x16) | +9.04 ns | `make synth SYNTH_TOP=mtf_stub_buf` |
+| `mtf_ht` (array and readout joined) | 510,220 | 79,509 | 8,231,434 | 0 | +5.33 ns | `make synth SYNTH_TOP=mtf_ht` |
+| `mtf_stub_collect` | not run on this RTL | | | 0 | | |
+| `mtf_rz_filter` | 377,875 | 29,793 | 5,060,539 | 0 | +4.71 ns | `make synth SYNTH_TOP=mtf_rz_filter` |
+| `mtf_kf` (glue and eight engines) | 1,814,106 | 198,266 | 28,732,774 | 0 | +3.37 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` |
+| `mtf_track_sel` | 143,904 | 26,399 | 2,661,679 | 0 | +5.73 ns | `make synth SYNTH_TOP=mtf_track_sel` |
+| `mtf_out` | 9,034 | 2,760 | 246,659 | 0 | +9.47 ns | `make synth SYNTH_TOP=mtf_out` |
+| `mtf_regs` | 34,985 | 8,012 | 756,726 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
+| `mtf_top`, sum of the other nine units | 3,029,524 | 362,674 | 48,049,440 and 5,066,885 of macros | 92 | +3.37 ns | the runs above |
 
-The earlier runs of seven units, before this landing's RTL changes and with
-the synthesis buffers counted, gave these figures (the older flow did not
-report flip-flops or area):
+Of `mtf_kf`, the glue holds 84,114 cells, 9,226 flip-flops and 1,444,910 um^2
+(+4.02 ns), and each engine 216,249 cells, 23,630 flip-flops and
+3,410,983 um^2. The engine's `start` input has +3.57 ns from the glue's
+`st_valid_reg`. The worst path of `mtf_ht` is in the readout's window block
+(`step_reg` to `build_shift_reg`), and that of `mtf_rz_filter` is the slope
+product. The r-z filter figure is after this landing's area change, which
+took it from 404,868 to 377,875 cells (`doc/architecture.rst`, Area). The
+runs of `mtf_kf`, `mtf_stub_buf` and `mtf_track_sel` were made before their
+two-port RAM wrappers gained the reset of the read register, which adds
+about 500 reset gates per engine.
 
-| Unit | Cells | SRAM macros | Worst reg-to-reg slack |
-|---|---|---|---|
-| `mtf_link_rx` | 45,011 | 0 | +7.58 ns |
-| `mtf_stub_fmt` | 88,210 | 32 (1P 64x64) | +5.34 ns |
-| `mtf_stub_buf` | 5,864 | 60 (2P 256x16) | +9.04 ns |
-| `mtf_stub_collect` | 464,950 | 0 | +7.41 ns |
-| `mtf_rz_filter` | 410,549 | 0 | +4.49 ns |
-| `mtf_track_sel` | 145,033 | 0 | +5.54 ns |
-| `mtf_out` | 9,034 | 0 | +9.47 ns |
 
-`make pnr` lays out each unit at the small configuration from the one
-`syn/config.mk` and `syn/constraint.sdc` that synthesis uses, because the
-whole small top is well past 40,000 cells (the seven units measured at that
-size come to about 72,000 cells before the Kalman fit). `make gate` runs the
-gate-level benches in Icarus from unknown flop values. What was reached is
-in the known issues.
+The units were run one at a time, so the `mtf_top` figure is their sum.
+`mtf_stub_collect` was not run on this RTL in time. Its last run, on older
+RTL and with the synthesis buffers counted, gave 464,950 cells and
++7.41 ns, which would bring the top to about 3.5 million cells. A
+glue run of `mtf_top` with the units as black boxes, which would time the
+paths between units, has not been done. Every unit output that feeds another
+unit is timed against an assumed input delay of 3.75 ns at the receiving
+unit.
+
+## Layout and gate level
+
+`make pnr` lays out each unit at the small configuration (`MTF_SMALL`) from
+the one `syn/config.mk` and `syn/constraint.sdc`, because the small top is
+far past 40,000 cells (its joined netlist holds about 1.06 million cells
+with the synthesis buffers, two Kalman engines of about 369,000 each). A
+unit passes when every net is routed, the router reports no DRC violation
+and no setup or hold slack is negative at the slow and fast corners.
+
+| Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| `mtf_out` | 10,808 | 225,768 | 791 x 791 um | +4.05 / +4.62 ns | +0.28 / +0.19 ns | 10,904 nets, 0 DRC | pass | `make pnr/mtf_out` |
+
+The other units have not passed (see the known issues), so `make pnr` fails.
+The `mtf_out` run stopped in its final report on a crash of OpenROAD's fanout
+count. The count was taken out of `syn/layout.tcl` and the report step was
+rerun on the routed design with the same command, so `make pnr/mtf_out` has
+not run end to end with the scripts as committed.
+
+
+`make gate` builds the small-top netlist from unit netlists synthesized one
+at a time (`dv/gate/netlist.sh`) and runs it in Icarus from unknown flop
+values. `gate/tb_gate` passes: after reset every control output
+(`s_axis_tready`, `m_axis_tvalid`, `m_axis_tlast`, `pready`, `pslverr`,
+`irq`) is known for 200 cycles (370,876 cells simulated after buffer
+removal). `gate/tb_gate_case` replays three events of `small_full_load` on
+the netlist and does not pass yet (see the known issues). `make gate-rtl
+GATE_EVENTS=200` runs the same benches on the RTL in Icarus, where both pass.
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with
-its reason. This is not release 1.0.
+its reason. This is not release 1.0, because `make pnr` does not pass.
 
-- The whole block has no synthesis or timing figure. A flat run of `mtf_top`
-  or `mtf_kf` needs more memory than the 24 GB machine has, so `make synth`
-  now joins unit netlists, but that joined run has not been done for
-  `mtf_kf` or `mtf_top`. `mtf_ht` ran out of memory once and was stopped in
-  its mapping step after the second attempt, and `mtf_stub_collect`,
-  `mtf_rz_filter`, `mtf_track_sel`, `mtf_stub_fmt`, `mtf_link_rx`,
-  `mtf_stub_buf` and `mtf_out` were not run again after this landing's
-  changes. `mtf_kf` and `mtf_ht` therefore have no timing figure.
-- In the `mtf_kf_engine` run alone, the `start` input has +0.34 ns against an
-  assumed input delay of 3.75 ns. It has not been timed inside `mtf_kf`.
-- No area reduction has landed. The architecture notes say what dominates
-  the three largest units and the Kalman fit, which we expect to be about
-  1.7 million cells.
-- `make pnr` has no routed unit. After two attempts `mtf_stub_fmt` at the
-  small size, the one unit with SRAM macros there, stopped in global routing
-  with about 5,300 overflowed cells over the macros, whose pins all sit on
-  one long edge and which block Metal1 to Metal4. Its best figure is +2.79 ns
-  setup slack with no hold violation after clock-tree synthesis, before
-  routing. The other units were not run.
-- `gate/tb_gate` (the small top from unknown values, every control output
-  known after reset) has not run on a netlist, because the small-top
-  synthesis did not finish. On the RTL in Icarus it failed on `pslverr`,
-  which was not loaded in reset cycles without `psel`, and the track beats
-  were unknown through an unknown shift amount in `mtf_track_sel`. Both are
-  fixed in the RTL, and neither fix has been run in Icarus. `gate/tb_gate_stub_fmt`
-  passes on the synthesized `mtf_stub_fmt` netlist (`make gate GATE_TOP=mtf_stub_fmt`).
-- `formal/event_once` on the whole small top is not decided: the Yosys front
-  end did not finish in 50 minutes, and `make formal` fails on it.
-  `formal/out_frames` covers the output framing on `mtf_out` alone.
-- `formal/kf_retire` and `formal/ht_readout_once` take longer than the
-  default `FORMAL_TIMEOUT` of 1200 s on a loaded machine, and the `starts`
-  task of `kf_retire` covers the issue of the first event only (depth 44).
-- `make formal` and `make mutants` are not in CI, because each takes over an
-  hour here.
-- `make mutants` fails on two survivors: M11 (no test reaches the overflow
-  clamp of `mtf_kf_update`) and M28 (equivalent by reasoning, not by eqy).
-  The final form of the target has not been run end to end. The rows were drawn from files
-  that were never committed, so `dv/mutants/draw.py` on the committed files
-  does not give them again.
-- The cover point `c_saturation` (a saturated Kalman state) is hit by no
-  test and prints `KNOWN-FAIL` (`COV_KNOWN_ZERO` in the Makefile). One arm of
-  the saturating clamp in `mtf_kf_update` is unreached for the same reason.
+- `make pnr` fails. Of the ten units at the small size only `mtf_out` is
+  routed and passes. `mtf_stub_fmt`, the one unit with SRAM macros there,
+  stopped in global routing in two attempts, with about 5,300 overflowed
+  cells over the macros, whose pins all sit on one long edge and which block
+  Metal1 to Metal4. Its best figure is +2.79 ns setup slack with no hold
+  violation after clock-tree synthesis. `mtf_stub_buf` was stopped in
+  detailed routing with 591 violations left after its third pass, when the
+  time ran out. At the load of this machine a unit of about 10,000 cells took
+  2.5 hours. `mtf_link_rx`, `mtf_ht`, `mtf_stub_collect`, `mtf_rz_filter`,
+  `mtf_track_sel` and `mtf_regs` have not been laid out. The small `mtf_kf`
+  (two engines of about 216,000 cells each) is far past what routes here and
+  has no reduced size.
+- `gate/tb_gate_case` (three events of `small_full_load` on the small-top
+  netlist) has not passed. On netlists built before the read register of the
+  two-port RAM wrapper was reset, the first header had unknown selection
+  fields and then `m_axis_tvalid` went unknown, because synthesis folded the
+  Kalman engine's start select into a multiplier that reads RAM outputs never
+  read before. With that register reset by hand in a copy of the old
+  netlist, all 17 beats of the case matched the model, but the bench was
+  stopped before its end. The case has not been rerun on rebuilt netlists.
+- `formal/event_once` is not decided. Its five tasks prove 7 of the 14
+  assertions unbounded (the framing, the trailer tags and the track cap),
+  but the header order and timing checks stall in bmc at steps 292 to 296,
+  where the first header can leave, and the 20-minute time-out ends the
+  proof, so it prints `KNOWN-FAIL`. `formal/out_frames` proves the framing
+  and header timing on `mtf_out` alone.
+- `formal/out_frames` is bounded (depth 272 with `tready` high, 240 with
+  stalls), which holds the frames of the first two events.
+  `formal/ht_readout_once` cuts the cell masks, so the votes and pages of
+  the array are left to `unit/ht`. The invariants of `formal/kf_retire`
+  hold for one engine pair, so the full-size calendar has no proof.
+- `make mutants` prints `KNOWN-FAIL` for M11. Neither arm of the left-shift
+  clamp in `mtf_kf_update` is reached by a test. The positive arm was reached
+  only from random start values, until the read registers of the two-port
+  RAM wrapper gained their reset. A search of the model for the largest
+  gain terms that the formats allow does not reach it, so the clamp looks
+  unreachable, but this is not proven.
+- M24 is proven equivalent in the small configuration only. At full size
+  the `stream_reg` partition of eqy does not fit in memory.
+- The mutant rows were drawn from files that were never committed, so
+  `dv/mutants/draw.py` on the committed files does not give them again.
+- `mtf_stub_collect` has no synthesis figure on this RTL, so the `mtf_top`
+  figure leaves it out. The `mtf_top` synthesis figure is the sum of unit runs. No glue run of
+  `mtf_top` times the paths between units, which are covered only by each
+  unit's assumed input delay of 3.75 ns. Two inputs have thin margins
+  against it: `s_job_tag` to `owed_reg` in `mtf_kf` (+0.58 ns) and
+  `cfg_r_nom` to `product_reg` in `mtf_ht` (+2.52 ns). `mtf_stub_buf`
+  has -0.081 ns of hold into a macro address pin at the fast corner with an
+  ideal clock, before clock-tree synthesis.
+- In the layout of `mtf_out` the worst setup path at both corners runs from
+  the input `rst_n` through logic to `m_axis_tvalid`, so that output is not
+  driven straight from a flop.
 - `mtf_track_sel_cmp` reaches 87.6 % of its lines. No test writes a fit for
   the next event while the comparison of the current one ends. The other
   unreached points are listed in `doc/verification.rst`.
 - `LIST_FULL_CNT`, `FIT_DROP_CNT` and `STATUS.KF_SAT` are checked exactly
-  only in the eleven cases from `qpt_tie` on, which come with the model's
-  counts file. The older cases bound the two counters from below and accept
-  `KF_SAT` from any fit. No stimulus drops a fit, so `FIT_DROP_CNT` is only
-  checked at 0.
-- `CTRL.EN` cleared during a released event's stub window is not specified
-  and not tested.
+  only in the cases from `qpt_tie` on, which come with the model's counts
+  file. The older cases bound the two counters from below and accept
+  `KF_SAT` from any fit. No legal stimulus drops a fit (48 starts in every
+  36-cycle window at every calendar phase), so `FIT_DROP_CNT` is checked at
+  0, over every phase in `fit_load_phases`. A drop itself is only tested by
+  the overload segment of `unit/kf`.
+- `kf_saturation` reaches the saturation of the r-z state with a legal but
+  unphysical geometry (stub radii away from `R_NOM`). The left shifts of the
+  r-phi gain are reached only in `unit/kf`.
+- The model has no notion of `CTRL.EN`, so `en_stub_window` gets its
+  expected output from the model run on the stimulus cut as the rule says.
 - Fits start and retire in fit-ID order within an event, so a pT sort that
   kept arrival order on a tie of `|QPT|` would also pass `qpt_tie`. Only the
   model's tests tell the two apart.
 - `small_full_load` gives 1 to 4 fits per event at the small size. The full
   load of 8 fits per event is shown by `unit/kf_small` only.
-- A transfer that meets the fall of `presetn`, and a lane beat in the first
-  cycle after `presetn`, are not tested.
-- `mtf_regs_chk.a_req_in_access` can fire at the first clock edge when the
-  reset synchronizer starts at 1. It did in 4 of 40 seeds of a probe of the
-  register unit alone, and not in the top-level bench with seeds 1 and 3.
+- The gate-level netlist drops the synthesis buffers by a textual rewrite
+  (`dv/gate/unbuffer.py`) before Icarus compiles it. The rewrite is not
+  proven equivalent.
 - Verilator applies the non-blocking updates of a task that is called from
   several places in source order, which hid the back-to-back APB transfers
   until the bus model drove its pins with blocking assignments. The lane and
