@@ -203,7 +203,6 @@ runs of `mtf_kf`, `mtf_stub_buf` and `mtf_track_sel` were made before their
 two-port RAM wrappers gained the reset of the read register, which adds
 about 500 reset gates per engine.
 
-
 The units were run one at a time, so the `mtf_top` figure is their sum.
 `mtf_stub_collect` was not run on this RTL in time. Its last run, on older
 RTL and with the synthesis buffers counted, gave 464,950 cells and
