@@ -224,6 +224,7 @@ and no setup or hold slack is negative at the slow and fast corners.
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | `mtf_out` | 10,808 | 225,768 | 791 x 791 um | +4.05 / +4.62 ns | +0.28 / +0.19 ns | 10,904 nets, 0 DRC | pass | `make pnr/mtf_out` |
+| `mtf_link_rx` | 9,671 | 208,433 | 753 x 753 um | +3.51 / +4.73 ns | +0.34 / +0.19 ns | 9,710 nets, 0 DRC | pass, 101 min | `make pnr/mtf_link_rx` |
 
 The other units have not passed (see the known issues), so `make pnr` fails.
 The `mtf_out` run stopped in its final report on a crash of OpenROAD's fanout
@@ -246,15 +247,16 @@ GATE_EVENTS=200` runs the same benches on the RTL in Icarus, where both pass.
 Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
-- `make pnr` fails. Of the ten units at the small size only `mtf_out` is
-  routed and passes. `mtf_stub_fmt`, the one unit with SRAM macros there,
+- `make pnr` fails. Of the ten units at the small size `mtf_out` and
+  `mtf_link_rx` are routed and pass. `mtf_stub_fmt`, the one unit with SRAM macros there,
   stopped in global routing in two attempts, with about 5,300 overflowed
   cells over the macros, whose pins all sit on one long edge and which block
   Metal1 to Metal4. Its best figure is +2.79 ns setup slack with no hold
   violation after clock-tree synthesis. `mtf_stub_buf` was stopped in
   detailed routing with 591 violations left after its third pass, when the
-  time ran out. At the load of this machine a unit of about 10,000 cells took
-  2.5 hours. `mtf_link_rx`, `mtf_ht`, `mtf_stub_collect`, `mtf_rz_filter`,
+  time ran out, and its second attempt was still routing at the end. At the
+  load of this machine a unit of about 10,000 cells took 1.7 to 2.5 hours.
+  `mtf_ht`, `mtf_stub_collect`, `mtf_rz_filter`,
   `mtf_track_sel` and `mtf_regs` have not been laid out. The small `mtf_kf`
   (two engines of about 216,000 cells each) is far past what routes here and
   has no reduced size.
@@ -296,8 +298,10 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   has -0.081 ns of hold into a macro address pin at the fast corner with an
   ideal clock, before clock-tree synthesis.
 - In the layout of `mtf_out` the worst setup path at both corners runs from
-  the input `rst_n` through logic to `m_axis_tvalid`, so that output is not
-  driven straight from a flop.
+  the input `rst_n` through logic to `m_axis_tvalid`, and in `mtf_link_rx`
+  the worst fast-corner path runs from `rst_n` to `s_axis_tready`. These
+  outputs are gated by the reset, so that no port takes or offers a transfer
+  in reset, and are not driven straight from a flop.
 - `mtf_track_sel_cmp` reaches 87.6 % of its lines. No test writes a fit for
   the next event while the comparison of the current one ends. The other
   unreached points are listed in `doc/verification.rst`.
