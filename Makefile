@@ -374,11 +374,6 @@ gate_netlist = $(GATE_BUILD)/synth/$(1)/netlist.v
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(call gate_netlist,$(GATE_TOP)))
 
-# On netlists built before the RAM read registers were reset, the case gives
-# unknown selection fields in the first header and then an unknown
-# m_axis_tvalid (listed in README.md). It has not been rerun since.
-KNOWN_FAIL += gate/tb_gate_case
-
 .PHONY: gate gate-none gate-rtl
 gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
 gate-rtl: $(or $(addprefix gate-rtl/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)

@@ -335,14 +335,12 @@ removed in the RTL:
   reset. This removes simulation pessimism only, because a start selects the
   seed, so any known content of the register gives the same result.
 
-The last change has been checked on copies of the old netlists whose RAM
-read registers were given a reset. On the ``mtf_kf_engine`` netlist alone,
-with the engine inputs of the RTL run of ``tb_gate_case`` replayed, the
-first fits matched the RTL. On the small top, ``tb_gate_case`` received all
-17 beats equal to the model's, but the run was stopped at cycle 3900, before
-its 200 quiet cycles. The netlists of ``make gate`` have not yet been rebuilt
-with the change, so ``gate/tb_gate_case`` stays a known failure until they
-are.
+With all three changes, ``make gate`` passes on the joined small-top netlist
+(1,059,321 cells with the synthesis buffers): ``tb_gate`` keeps every
+control output known, and ``tb_gate_case`` gives its 17 output beats equal
+to the model's in 645 s of Icarus. The units that do not use
+``mtf_ram_1r1w`` kept their netlists from before the change, which does not
+touch their sources.
 
 Test plan
 ---------

@@ -237,9 +237,11 @@ not run end to end with the scripts as committed.
 at a time (`dv/gate/netlist.sh`) and runs it in Icarus from unknown flop
 values. `gate/tb_gate` passes: after reset every control output
 (`s_axis_tready`, `m_axis_tvalid`, `m_axis_tlast`, `pready`, `pslverr`,
-`irq`) is known for 200 cycles (370,876 cells simulated after buffer
+`irq`) is known for 200 cycles (about 371,000 cells simulated after buffer
 removal). `gate/tb_gate_case` replays three events of `small_full_load` on
-the netlist and does not pass yet (see the known issues). `make gate-rtl
+the netlist and passes: its 17 output beats equal the model's (10.8 minutes
+in Icarus). Both ran on netlists rebuilt after the reset of the RAM read
+register. `make gate-rtl
 GATE_EVENTS=200` runs the same benches on the RTL in Icarus, where both pass.
 
 ## Known issues
@@ -260,14 +262,6 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   `mtf_track_sel` and `mtf_regs` have not been laid out. The small `mtf_kf`
   (two engines of about 216,000 cells each) is far past what routes here and
   has no reduced size.
-- `gate/tb_gate_case` (three events of `small_full_load` on the small-top
-  netlist) has not passed. On netlists built before the read register of the
-  two-port RAM wrapper was reset, the first header had unknown selection
-  fields and then `m_axis_tvalid` went unknown, because synthesis folded the
-  Kalman engine's start select into a multiplier that reads RAM outputs never
-  read before. With that register reset by hand in a copy of the old
-  netlist, all 17 beats of the case matched the model, but the bench was
-  stopped before its end. The case has not been rerun on rebuilt netlists.
 - `formal/event_once` is not decided. Its five tasks prove 7 of the 14
   assertions unbounded (the framing, the trailer tags and the track cap),
   but the header order and timing checks stall in bmc at steps 292 to 296,
