@@ -57,6 +57,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(MTF_ROOT)/syn/macros.tcl
 export PDN_TCL = $(MTF_ROOT)/syn/pdn.tcl
+export POST_GLOBAL_ROUTE_TCL = $(MTF_ROOT)/syn/antenna.tcl
 
 ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_stub_fmt-small)
 # GEOMETRY BANKS
@@ -82,6 +83,12 @@ export MAX_ROUTING_LAYER = TopMetal1
 # (s_raw_stub to a macro write enable) went from +1.15 ns after clock-tree
 # synthesis to -0.01 ns once global routing had added its antenna jumpers.
 export SETUP_SLACK_MARGIN = 0.5
+else ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_ht-small)
+# The readout's window and rank logic is dense in wires. At the common density
+# detailed routing still had thousands of violations after three passes.
+export CORE_UTILIZATION = 28
+export PLACE_DENSITY = 0.48
+export CORE_ASPECT_RATIO = 1
 else
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO ?= 1
