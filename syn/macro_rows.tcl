@@ -21,6 +21,12 @@ set track_pitch [expr {round(0.48 * $dbu)}]
 set pin_middle [expr {round(0.13 * $dbu)}]
 set column_pitch [expr {round(3.36 * $dbu)}]
 
+# No x offset puts every Metal2 pin of the 64x64 tile on a Metal2 track
+# (0.42 um pitch). An offset of 0.17 um puts a track through 225 of its 342
+# signal pins, the most of any offset on the 5 nm grid.
+set m2_pitch [expr {round(0.42 * $dbu)}]
+set m2_offset [expr {round(0.17 * $dbu)}]
+
 proc snap_up {value pitch offset} {
   set offset [expr {(($offset % $pitch) + $pitch) % $pitch}]
   expr {(($value - $offset + $pitch - 1) / $pitch) * $pitch + $offset}
@@ -60,7 +66,7 @@ if {$band_height < 3 * $halo} {
   error "macros.tcl: [llength $macros] macros leave no logic band in the core"
 }
 
-set x_left [expr {[$core xMin] + $edge_gap}]
+set x_left [snap_up [expr {[$core xMin] + $edge_gap}] $m2_pitch $m2_offset]
 set x_right [expr {$x_left + (($core_width - $width - 2 * $edge_gap) / $column_pitch) \
   * $column_pitch}]
 
