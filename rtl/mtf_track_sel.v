@@ -42,7 +42,7 @@ module mtf_track_sel (
   // registered, so it counts two cycles less.
   localparam integer SEL_TIMER = T_SEL_DONE - T_FIT_DEADLINE - 2;
   localparam integer TIMER_W = $clog2(SEL_TIMER + 1);
-  // Latest timer value at which a handoff still ranks in time
+  // Latest timer value at which a forced end still ranks in time
   localparam integer FORCE_AT = STEPS + 1;
   localparam [TIMER_W-1:0] TIMER_LOAD = SEL_TIMER[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMER_FORCE = FORCE_AT[TIMER_W-1:0];
@@ -88,12 +88,10 @@ module mtf_track_sel (
   reg [EVQ_DEPTH-1:0] evq_sat_reg;
 
   wire [EVQ_W-1:0] col = evq_col_reg[EVQ_W-1:0];
-  wire [EVQ_W-1:0] col_next = col + 1'b1;
   wire [EVQ_W:0] col_after = evq_col_reg + 1'b1;
   wire [EVQ_W-1:0] iss = evq_iss_reg[EVQ_W-1:0];
   wire evq_full = (evq_wr_reg ^ evq_iss_reg) == {1'b1, {EVQ_W{1'b0}}};
   wire ev_valid = evq_col_reg != evq_wr_reg;
-  wire next_valid = ev_valid && col_after != evq_wr_reg;
   wire iss_ready = evq_iss_reg != evq_col_reg && evq_done_reg[iss] &&
       evq_timer_reg[iss] == {TIMER_W{1'b0}};
   wire ev_force = evq_timer_reg[col] <= TIMER_FORCE;
@@ -105,7 +103,6 @@ module mtf_track_sel (
   wire [N_FIT-1:0] cmp_done_sat;
   wire [TRI_W-1:0] cmp_done_tri;
   wire [N_COMB-1:0] wr_valid;
-  wire [N_COMB-1:0] wr_next;
   wire [N_COMB*ENTRY_W-1:0] wr_entry;
   wire [N_COMB*RES_W-1:0] wr_data;
   wire rank_free;
@@ -121,9 +118,6 @@ module mtf_track_sel (
       .ev_tag      (evq_tag_reg[col]),
       .ev_nfit     (evq_nfit_reg[col]),
       .ev_force    (ev_force),
-      .next_valid  (next_valid),
-      .next_tag    (evq_tag_reg[col_next]),
-      .next_nfit   (evq_nfit_reg[col_next]),
       .rank_free   (rank_free),
       .done        (cmp_done),
       .done_count  (cmp_done_count),
@@ -131,7 +125,6 @@ module mtf_track_sel (
       .done_sat    (cmp_done_sat),
       .done_tri    (cmp_done_tri),
       .wr_valid    (wr_valid),
-      .wr_next     (wr_next),
       .wr_entry    (wr_entry),
       .wr_data     (wr_data)
   );
@@ -141,14 +134,11 @@ module mtf_track_sel (
   // it. Events without fits take none and pass a null entry to out.
   reg [N_SET-1:0] set_busy_reg;
 
-  wire claim_ev = |(wr_valid & ~wr_next) && !evq_claimed_reg[col];
-  wire claim_next = |(wr_valid & wr_next);
+  wire claim_ev = |wr_valid && !evq_claimed_reg[col];
   wire [N_SET-1:0] set_free = ~set_busy_reg;
   // With no free set the claim falls on set 0, which the checker reports
   wire [SET_W-1:0] free_first = set_free[0] ? 2'd0 : set_free[1] ? 2'd1 : set_free[2] ? 2'd2 : 2'd0;
-  wire [SET_W-1:0] free_second = (set_free[0] && set_free[1]) ? 2'd1 : set_free[2] ? 2'd2 : 2'd0;
   wire [SET_W-1:0] ev_set = evq_claimed_reg[col] ? evq_set_reg[col] : free_first;
-  wire [SET_W-1:0] next_set = claim_ev ? free_second : free_first;
 
   // SEND QUEUE
   reg [SENDQ_W:0] sendq_wr_reg;
@@ -172,7 +162,7 @@ module mtf_track_sel (
   generate
     for (gr = 0; gr < N_SET; gr = gr + 1) begin : g_release
       assign release_mask[gr] = release_real && send_set == gr;
-      assign claim_mask[gr]   = (claim_ev && ev_set == gr) || (claim_next && next_set == gr);
+      assign claim_mask[gr]   = claim_ev && ev_set == gr;
     end
   endgenerate
 
@@ -252,9 +242,9 @@ module mtf_track_sel (
         if (evq_timer_reg[e] != {TIMER_W{1'b0}}) begin
           evq_timer_reg[e] <= evq_timer_reg[e] - 1'b1;
         end
-        if ((claim_ev && col == e[EVQ_W-1:0]) || (claim_next && col_next == e[EVQ_W-1:0])) begin
+        if (claim_ev && col == e[EVQ_W-1:0]) begin
           evq_claimed_reg[e] <= 1'b1;
-          evq_set_reg[e] <= col == e[EVQ_W-1:0] ? ev_set : next_set;
+          evq_set_reg[e] <= ev_set;
         end
         if (cmp_done && !rank_load && col == e[EVQ_W-1:0]) begin
           evq_done_reg[e] <= 1'b1;
@@ -354,10 +344,8 @@ module mtf_track_sel (
   generate
     for (gx = 0; gx < N_SET; gx = gx + 1) begin : g_set
       for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
-        wire [SET_W-1:0] set0 = wr_next[0] ? next_set : ev_set;
-        wire [SET_W-1:0] set1 = wr_next[1] ? next_set : ev_set;
-        wire hit0 = wr_valid[0] && set0 == gx && wr_entry[0] == gb;
-        wire hit1 = wr_valid[1] && set1 == gx && wr_entry[ENTRY_W] == gb;
+        wire hit0 = wr_valid[0] && ev_set == gx && wr_entry[0] == gb;
+        wire hit1 = wr_valid[1] && ev_set == gx && wr_entry[ENTRY_W] == gb;
 
         mtf_ram_1r1w #(
             .WIDTH(RES_W),

@@ -11,9 +11,6 @@ module mtf_track_sel_cmp (
     ev_tag,
     ev_nfit,
     ev_force,
-    next_valid,
-    next_tag,
-    next_nfit,
     rank_free,
     done,
     done_count,
@@ -21,7 +18,6 @@ module mtf_track_sel_cmp (
     done_sat,
     done_tri,
     wr_valid,
-    wr_next,
     wr_entry,
     wr_data
 );
@@ -48,16 +44,13 @@ module mtf_track_sel_cmp (
   input wire [N_COMB*RES_W-1:0] s_res_data;
   input wire [N_COMB*TAG_W-1:0] s_res_tag;
   input wire [CHI2_CUT_W-1:0] cfg_chi2_cut;
-  // collecting event and the one after it
+  // collecting event
   input wire ev_valid;
   input wire [TAG_W-1:0] ev_tag;
   input wire [NFIT_W-1:0] ev_nfit;
   input wire ev_force;
-  input wire next_valid;
-  input wire [TAG_W-1:0] next_tag;
-  input wire [NFIT_W-1:0] next_nfit;
   input wire rank_free;
-  // handoff of a complete event
+  // complete event to ranking
   output wire done;
   output wire [NFIT_W-1:0] done_count;
   output wire [N_FIT-1:0] done_kept;
@@ -65,7 +58,6 @@ module mtf_track_sel_cmp (
   output wire [TRI_W-1:0] done_tri;
   // track set writes
   output wire [N_COMB-1:0] wr_valid;
-  output wire [N_COMB-1:0] wr_next;
   output wire [N_COMB*ENTRY_W-1:0] wr_entry;
   output wire [N_COMB*RES_W-1:0] wr_data;
 
@@ -174,16 +166,15 @@ module mtf_track_sel_cmp (
   endgenerate
 
   // EVENT MEMBERSHIP
-  // Slot 1 may carry the first fit of the next event in the cycle in which
-  // slot 0 completes the current one, so both events are served at once.
+  // Fits are taken only for the event being collected. The start calendar of
+  // mtf_kf never sends a fit of the next event before this one is done
+  // (a_no_handoff_write in the bound checker), so there is no path for one.
   reg [NFIT_W-1:0] count_reg;
 
   wire [NFIT_W-1:0] count_one;
   wire [NFIT_W-1:0] count_after;
   wire in_ev0;
   wire in_ev1;
-  wire in_next0;
-  wire in_next1;
   wire complete;
 
   assign in_ev0 = k_valid_reg[0] && ev_valid && k_tag_reg[0] == ev_tag && count_reg < ev_nfit &&
@@ -194,15 +185,10 @@ module mtf_track_sel_cmp (
   assign count_after = count_one + {{(NFIT_W - 1) {1'b0}}, in_ev1};
   assign complete = ev_valid && (count_after == ev_nfit || ev_force);
   assign done = complete && (count_after == {NFIT_W{1'b0}} || rank_free);
-  assign in_next0 = done && k_valid_reg[0] && !in_ev0 && !in_ev1 && next_valid &&
-      k_tag_reg[0] == next_tag && next_nfit != {NFIT_W{1'b0}};
-  assign in_next1 = done && k_valid_reg[1] && !in_ev1 && next_valid && k_tag_reg[1] == next_tag &&
-      next_nfit > {{(NFIT_W - 1) {1'b0}}, in_next0};
 
   // Entry targets
   wire [ENTRY_W-1:0] entry_ev0 = count_reg[ENTRY_W-1:0];
   wire [ENTRY_W-1:0] entry_ev1 = count_one[ENTRY_W-1:0];
-  wire [ENTRY_W-1:0] entry_next1 = {{(ENTRY_W - 1) {1'b0}}, in_next0};
 
   // PAIR OF SLOTS
   wire pair_dup = k_pass_reg[0] && k_pass_reg[1] && shared_dup(
@@ -211,7 +197,6 @@ module mtf_track_sel_cmp (
   wire pair_win0 = dup_wins(k_nl_reg[0], k_chi_reg[0], k_id[0], k_nl_reg[1], k_chi_reg[1], k_id[1]);
   wire pair_less = sorts_before(k_aqpt_reg[0], k_id[0], k_aqpt_reg[1], k_id[1]);
   wire pair_ev = in_ev0 && in_ev1;
-  wire pair_next = in_next0 && in_next1;
 
   // STORED ENTRIES
   reg [TRK_QPT_W-1:0] e_aqpt_reg[0:N_FIT-1];
@@ -267,8 +252,6 @@ module mtf_track_sel_cmp (
   // EVENT STATE AFTER THIS CYCLE
   wire [N_FIT-1:0] write_ev0;
   wire [N_FIT-1:0] write_ev1;
-  wire [N_FIT-1:0] write_next0;
-  wire [N_FIT-1:0] write_next1;
   wire [N_FIT-1:0] pass_ev;
   wire [N_FIT-1:0] own_ev;
   wire [N_FIT-1:0] sat_ev;
@@ -281,8 +264,6 @@ module mtf_track_sel_cmp (
     for (gi = 0; gi < N_FIT; gi = gi + 1) begin : g_entry
       assign write_ev0[gi] = in_ev0 && entry_ev0 == gi;
       assign write_ev1[gi] = in_ev1 && entry_ev1 == gi;
-      assign write_next0[gi] = in_next0 && gi == 0;
-      assign write_next1[gi] = in_next1 && entry_next1 == gi;
 
       assign pass_ev[gi] = write_ev0[gi] ? k_pass_reg[0] : write_ev1[gi] ? k_pass_reg[1] :
           e_pass_reg[gi];
@@ -308,30 +289,29 @@ module mtf_track_sel_cmp (
   assign done_tri   = tri_ev;
 
   // CONTEXT UPDATE
-  // On a handoff the entries of the finished event are left in place and
-  // overwritten by the next one, which only reads entries below its count.
+  // A finished event leaves its entries in place. The next one reads only
+  // entries below its own count, which restarts at zero.
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= {NFIT_W{1'b0}};
     end else if (done) begin
-      count_reg <= {{(NFIT_W - 1) {1'b0}}, in_next0} + {{(NFIT_W - 1) {1'b0}}, in_next1};
+      count_reg <= {NFIT_W{1'b0}};
     end else begin
       count_reg <= count_after;
     end
   end
 
   integer i;
-  integer f;
   always @(posedge clk) begin
     for (i = 0; i < N_FIT; i = i + 1) begin
-      if ((done && write_next0[i]) || (!done && write_ev0[i])) begin
+      if (write_ev0[i]) begin
         e_aqpt_reg[i] <= k_aqpt_reg[0];
         e_chi_reg[i]  <= k_chi_reg[0];
         e_nl_reg[i]   <= k_nl_reg[0];
         e_id_reg[i]   <= k_id[0];
         e_mask_reg[i] <= k_mask[0];
         e_refs_reg[i] <= k_refs[0];
-      end else if ((done && write_next1[i]) || (!done && write_ev1[i])) begin
+      end else if (write_ev1[i]) begin
         e_aqpt_reg[i] <= k_aqpt_reg[1];
         e_chi_reg[i]  <= k_chi_reg[1];
         e_nl_reg[i]   <= k_nl_reg[1];
@@ -343,43 +323,18 @@ module mtf_track_sel_cmp (
   end
 
   always @(posedge clk) begin
-    for (f = 0; f < N_FIT; f = f + 1) begin
-      if (done && write_next0[f]) begin
-        e_pass_reg[f] <= k_pass_reg[0];
-        e_own_reg[f] <= k_own_reg[0];
-        e_sat_reg[f] <= k_sat[0];
-        e_removed_reg[f] <= pair_next && pair_dup && !pair_win0;
-      end else if (done && write_next1[f]) begin
-        e_pass_reg[f] <= k_pass_reg[1];
-        e_own_reg[f] <= k_own_reg[1];
-        e_sat_reg[f] <= k_sat[1];
-        e_removed_reg[f] <= pair_next && pair_dup && pair_win0;
-      end else begin
-        e_pass_reg[f] <= pass_ev[f];
-        e_own_reg[f] <= own_ev[f];
-        e_sat_reg[f] <= sat_ev[f];
-        e_removed_reg[f] <= removed_ev[f];
-      end
-    end
-  end
-
-  // Only entry pair (1, 0) of the next event can be written on a handoff
-  always @(posedge clk) begin
-    tri_reg <= tri_ev;
-    if (done && pair_next) begin
-      tri_reg[0] <= pair_less;
-    end
+    e_pass_reg    <= pass_ev;
+    e_own_reg     <= own_ev;
+    e_sat_reg     <= sat_ev;
+    e_removed_reg <= removed_ev;
+    tri_reg       <= tri_ev;
   end
 
   // TRACK SET WRITES
   generate
     for (gs = 0; gs < N_COMB; gs = gs + 1) begin : g_write
-      wire to_ev = gs == 0 ? in_ev0 : in_ev1;
-      wire to_next = gs == 0 ? in_next0 : in_next1;
-      assign wr_valid[gs] = to_ev || to_next;
-      assign wr_next[gs] = to_next;
-      assign wr_entry[gs*ENTRY_W+:ENTRY_W] = gs == 0 ? (to_next ? {ENTRY_W{1'b0}} : entry_ev0) :
-          (to_next ? entry_next1 : entry_ev1);
+      assign wr_valid[gs] = gs == 0 ? in_ev0 : in_ev1;
+      assign wr_entry[gs*ENTRY_W+:ENTRY_W] = gs == 0 ? entry_ev0 : entry_ev1;
       assign wr_data[gs*RES_W+:RES_W] = k_data_reg[gs];
     end
   endgenerate

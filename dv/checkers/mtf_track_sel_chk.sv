@@ -3,6 +3,8 @@
 module mtf_track_sel_chk (
     input logic clk,
     input logic rst_n,
+    input logic [1:0] s_res_valid,
+    input logic [7:0] s_res_tag,
     input logic s_kev_valid,
     input logic [3:0] s_kev_tag,
     input logic m_sel_valid,
@@ -12,10 +14,10 @@ module mtf_track_sel_chk (
     input logic trk_release,
     // internal
     input logic [2:0] set_busy,
+    input logic ev_valid,
+    input logic [3:0] ev_tag,
     input logic claim_ev,
-    input logic claim_next,
     input logic [1:0] ev_set,
-    input logic [1:0] next_set,
     input logic release_real,
     input logic [1:0] send_set,
     input logic sendq_empty,
@@ -25,7 +27,6 @@ module mtf_track_sel_chk (
     input logic evq_full,
     input logic issue,
     input logic [1:0] wr_valid,
-    input logic [1:0] wr_next,
     input logic [1:0] k_valid,
     input logic cmp_done,
     input logic [5:0] done_count,
@@ -39,10 +40,6 @@ module mtf_track_sel_chk (
   // TRACK SET OWNERSHIP
   a_claim_ev_free :
   assert property (@(posedge clk) disable iff (!rst_n) claim_ev |-> !set_busy[ev_set]);
-  a_claim_next_free :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_next |-> !set_busy[next_set]);
-  a_claim_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_ev && claim_next |-> ev_set != next_set);
   a_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n) release_real |-> set_busy[send_set]);
   a_release_queued :
@@ -51,10 +48,10 @@ module mtf_track_sel_chk (
   // A set is never written while out reads it
   a_write_not_send0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid[0] && !sendq_empty && head_real |-> (wr_next[0] ? next_set : ev_set) != send_set);
+    wr_valid[0] && !sendq_empty && head_real |-> ev_set != send_set);
   a_write_not_send1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid[1] && !sendq_empty && head_real |-> (wr_next[1] ? next_set : ev_set) != send_set);
+    wr_valid[1] && !sendq_empty && head_real |-> ev_set != send_set);
 
   // QUEUES
   a_evq_overflow :
@@ -70,11 +67,14 @@ module mtf_track_sel_chk (
   a_complete_by_count :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_done |-> done_count == ev_nfit);
 
-  // The start calendar keeps the fits of two events a cycle apart, so the
-  // handoff writes to the next event's set are never used. A schedule change
-  // that needs them shows up here before it reaches the unreached RTL paths.
+  // Interface rule of the Kalman unit: a fit is compared in the cycle after it
+  // arrives, and the event being collected then must be its own. A fit of the
+  // next event that comes before the current one is done would be lost.
   a_no_handoff_write :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_next == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |s_res_valid |=> !ev_valid ||
+      ((!$past(s_res_valid[0]) || $past(s_res_tag[3:0]) == ev_tag) &&
+       (!$past(s_res_valid[1]) || $past(s_res_tag[7:4]) == ev_tag)));
 
   // RESULT
   a_result_range :
@@ -124,6 +124,8 @@ endmodule
 bind mtf_track_sel mtf_track_sel_chk u_mtf_track_sel_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .s_res_valid    (s_res_valid),
+    .s_res_tag      (s_res_tag),
     .s_kev_valid    (s_kev_valid),
     .s_kev_tag      (s_kev_tag),
     .m_sel_valid    (m_sel_valid),
@@ -132,10 +134,10 @@ bind mtf_track_sel mtf_track_sel_chk u_mtf_track_sel_chk (
     .m_sel_track_ovf(m_sel_track_ovf),
     .trk_release    (trk_release),
     .set_busy       (set_busy_reg),
+    .ev_valid       (ev_valid),
+    .ev_tag         (evq_tag_reg[col]),
     .claim_ev       (claim_ev),
-    .claim_next     (claim_next),
     .ev_set         (ev_set),
-    .next_set       (next_set),
     .release_real   (release_real),
     .send_set       (send_set),
     .sendq_empty    (sendq_empty),
@@ -145,7 +147,6 @@ bind mtf_track_sel mtf_track_sel_chk u_mtf_track_sel_chk (
     .evq_full       (evq_full),
     .issue          (issue),
     .wr_valid       (wr_valid),
-    .wr_next        (wr_next),
     .k_valid        (u_cmp.k_valid_reg),
     .cmp_done       (cmp_done),
     .done_count     (cmp_done_count),

@@ -11,9 +11,6 @@ module mutant_m28_counts_prop (
     ev_tag,
     ev_nfit,
     ev_force,
-    next_valid,
-    next_tag,
-    next_nfit,
     rank_free
 );
 
@@ -34,9 +31,6 @@ module mutant_m28_counts_prop (
   input logic [TAG_W-1:0] ev_tag;
   input logic [NFIT_W-1:0] ev_nfit;
   input logic ev_force;
-  input logic next_valid;
-  input logic [TAG_W-1:0] next_tag;
-  input logic [NFIT_W-1:0] next_nfit;
   input logic rank_free;
 
   logic done;
@@ -45,7 +39,6 @@ module mutant_m28_counts_prop (
   logic [N_FIT-1:0] done_sat;
   logic [TRI_W-1:0] done_tri;
   logic [N_COMB-1:0] wr_valid;
-  logic [N_COMB-1:0] wr_next;
   logic [N_COMB*ENTRY_W-1:0] wr_entry;
   logic [N_COMB*RES_W-1:0] wr_data;
 
@@ -60,9 +53,6 @@ module mutant_m28_counts_prop (
       .ev_tag      (ev_tag),
       .ev_nfit     (ev_nfit),
       .ev_force    (ev_force),
-      .next_valid  (next_valid),
-      .next_tag    (next_tag),
-      .next_nfit   (next_nfit),
       .rank_free   (rank_free),
       .done        (done),
       .done_count  (done_count),
@@ -70,7 +60,6 @@ module mutant_m28_counts_prop (
       .done_sat    (done_sat),
       .done_tri    (done_tri),
       .wr_valid    (wr_valid),
-      .wr_next     (wr_next),
       .wr_entry    (wr_entry),
       .wr_data     (wr_data)
   );
