@@ -351,6 +351,30 @@ After the last fit it ranks the kept fits, eight per cycle. A fit that arrives
 after ``S_F + 253`` is too late: the event is closed without it, so that its
 result still leaves at ``S_F + T_SEL_DONE``.
 
+track_sel compares the fits of one event at a time and has no path for a fit
+of the next event. A fit is compared in the cycle after it arrives, and the
+event being compared must then be its own. The comparison of an event ends in
+the cycle in which its last fit is compared, or later while the ranking of
+the event before is still running (6 cycles). The Kalman unit must therefore
+not send a fit of an event before the cycle in which the comparison of the
+event before ends, which is at least 1 cycle after that event's last fit.
+
+The start calendar keeps this rule with these margins:
+
+- The last fit of an event arrives by ``S_F + 251``. The jobs of the next
+  event arrive from ``S_F + 155`` and start a cycle later at the earliest,
+  so its first fit arrives at ``S_F + 252`` or later. The fits of two events
+  are therefore at least 1 cycle apart. They are exactly 1 cycle apart when
+  an event takes its last start at the deadline and the next event its first
+  start as early as it can.
+- The event before ends its comparison by ``S_F + 216`` and its ranking by
+  ``S_F + 222``. An event whose fits are all in earlier waits for the
+  ranking until ``S_F + 223`` at the latest, 29 cycles before the first fit
+  of the next event can arrive.
+
+The bound checker of track_sel asserts the rule at the fit input
+(``a_no_handoff_write``).
+
 Tie-break keys
 --------------
 
