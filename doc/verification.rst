@@ -370,8 +370,13 @@ Every case runs on the full RTL of ``rtl/mtf_top.f`` with the bound
 checkers, from random flop values. Among the checkers,
 ``mtf_ram_1r1w_chk`` asserts on every instance of ``mtf_ram_1r1w`` that no
 read and write of one address fall in the same cycle, and the ``kf`` unit
-bench compiles it as well. The APB bus model leaves one idle cycle between
-transfers, except in ``apb_back_to_back``. The status column is from the
+bench compiles it as well. ``mtf_track_sel_chk`` asserts as
+``a_no_handoff_write`` that every fit reaching ``mtf_track_sel`` finds its
+own event being compared, the rule for the fits of consecutive events given
+under track selection in ``doc/architecture.rst``. ``next_event_fits``
+tests it at the smallest separation, 1 cycle, in 21 handovers. The APB bus
+model leaves one idle cycle between transfers, except in
+``apb_back_to_back``. The status column is from the
 last run of ``.ci/run`` on a clean clone.
 
 The cases from ``qpt_tie`` to ``fit_full_load_stall``, ``kf_sat_unselected``,
@@ -668,8 +673,8 @@ parsed, and when a cover point of ``dv/checkers/`` was never hit.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` in ``.ci/run`` on a clean
-clone, over every check of ``make test``, the unit benches included.
+The figures below are from ``make coverage-data`` over every check of
+``make test``, the unit benches included.
 
 .. list-table::
    :header-rows: 1
@@ -821,15 +826,15 @@ clone, over every check of ``make test``, the unit benches included.
      -
      -
    * - ``mtf_track_sel``
-     - 83 of 83
+     - 79 of 79
      - 100.0
-     - 51 of 54
-     - 94.4
+     - 42 of 42
+     - 100.0
    * - ``mtf_track_sel_cmp``
-     - 78 of 89
-     - 87.6
-     - 39 of 42
-     - 92.9
+     - 72 of 72
+     - 100.0
+     - 34 of 34
+     - 100.0
    * - ``mtf_track_sel_popcount``
      - no procedural code
      -
@@ -841,32 +846,15 @@ clone, over every check of ``make test``, the unit benches included.
      - 8 of 8
      - 100.0
    * - Total
-     - 2,767 of 2,783
-     - 99.4
-     - 685 of 702
-     - 97.6
+     - 2,757 of 2,762
+     - 99.8
+     - 671 of 682
+     - 98.4
 
-Every design file with procedural code reaches 90 % of lines and branches
-except ``mtf_track_sel_cmp`` at 87.6 % of lines. These points are not
-reached by any test. Where a reason is given, it comes from reading the RTL,
-and the others have not been analysed:
+Every design file with procedural code reaches 90 % of lines and branches.
+The points below are not reached by any test. Where a reason is given, it
+comes from reading the RTL, and the others have not been analysed:
 
-- ``mtf_track_sel_cmp`` and ``mtf_track_sel`` (11 lines, 6 branches): the
-  paths taken when a fit is written for the next event while the comparison
-  of the current one ends (``write_next0``, ``write_next1``, ``pair_next``,
-  ``to_next``). We found no legal input that reaches them. Counting from the
-  ``S_F`` of the current event, a fit of the next event must arrive in the
-  cycle in which the current event ends its comparison. That cycle is the
-  one of its last fit, or later while the rank of the event before is
-  still busy, which is over by ``S_F + 222``. An event without fits ends by
-  then as well, and the forced end after ``S_F + 253`` never comes, because
-  every fit arrives by ``S_F + 251``. The first fit of the next event starts
-  at ``S_F + 156`` at the earliest and arrives at ``S_F + 252``, one cycle
-  after the last fit of a full event. ``next_event_fits`` makes that happen
-  21 times and reaches none of these points, so they would need a unit
-  bench of ``mtf_track_sel`` with fits off the schedule. The checker
-  assertion ``a_no_handoff_write`` fails in any test that uses them, so the
-  argument is checked in every run but not proven.
 - ``mtf_kf_update`` (2 branches): both arms of the clamp taken when a
   left shift overflows, on the line of mutant M11. The saturation segment of
   ``unit/kf`` drives the largest gain shifts that a hill climb on the model
