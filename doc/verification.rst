@@ -930,16 +930,16 @@ Every point must be hit.
      - 1,292
    * - ``c_qpt_near_zero``
      - A track sent with ``|QPT|`` below one column
-     - 1,491
+     - 1,492
    * - ``c_qpt_array_edge``
      - A track sent with ``|QPT|`` in the outer column of the array
-     - 358
+     - 360
    * - ``c_overlap_stub``
      - An event stored with a stub from the overlap of two modules
-     - 3,013
+     - 3,025
    * - ``c_cand_cap_full``
      - A candidate set of exactly ``N_CAND`` candidates
-     - 2,102
+     - 2,250
    * - ``c_cand_overflow``
      - A candidate set that overflowed the cap
      - 1,003
@@ -948,7 +948,7 @@ Every point must be hit.
      - 31
    * - ``c_lane_mismatch``
      - An event closed with a lane ``MISMATCH``
-     - 5
+     - 7
    * - ``c_lane_crc``
      - An event closed with a lane ``CRC``
      - 5
@@ -972,10 +972,10 @@ Every point must be hit.
      - 5
    * - ``c_track_cap``
      - More selected tracks than ``N_TRACK``
-     - 1,137
+     - 1,285
    * - ``c_truncated_frame``
      - A frame truncated under back-pressure
-     - 25
+     - 28
    * - ``c_record_overflow``
      - An event dropped with 16 records held
      - 11
@@ -1032,13 +1032,13 @@ Every point must be hit.
      - 1
    * - ``c_close_ok``
      - Lane status ``OK`` at close
-     - 50,019
+     - 52,503
    * - ``c_close_missing``
      - Lane status ``MISSING`` at close
      - 60
    * - ``c_close_mismatch``
      - Lane status ``MISMATCH`` at close
-     - 5
+     - 17
    * - ``c_close_crc``
      - Lane status ``CRC`` at close
      - 5
