@@ -82,6 +82,8 @@ lint-none:
 # runs once per case with +case=<case>, plus +stim=<file> when
 # "STIM.<case> := <file>" is set. A generated stimulus file is built first when
 # its rule exists and the case names it ("top/<case>: <file>").
+# A case with random tready stalls names its seed in "STALL_SEED.<case> :=
+# <n>", passed as +stall_seed=<n>, so that each case draws its own pattern.
 # "make test CASE=<case> [STIM=<file>]" runs that one case alone.
 # Small-size cases: add "SMALL_CASES += <case>" below. The same bench is
 # built with -DMTF_SMALL once into build/top_small/ and runs each case as
@@ -159,9 +161,10 @@ top-build:
 top/%: top-build
 	@if [ ! -f dv/tb/tb_top.f ]; then echo "FAIL top/$* (dv/tb/tb_top.f missing)"; exit 1; fi; \
 	if [ ! -f build/top/build.ok ]; then echo "FAIL top/$* (tb_top build failed)"; exit 1; fi; \
-	stim='$(call case_stim,$*)'; rm -f $(COV_DIR)/$@.dat; \
+	stim='$(call case_stim,$*)'; seed='$(addprefix +stall_seed=,$(STALL_SEED.$*))'; \
+	rm -f $(COV_DIR)/$@.dat; \
 	if [ -n "$$stim" ] && [ ! -f "$$stim" ]; then echo "FAIL top/$* (stimulus $$stim missing)"; exit 1; fi; \
-	$(call run_bench,top/$*,build/top/$*.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=$* $${stim:++stim=$$stim})
+	$(call run_bench,top/$*,build/top/$*.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=$* $${stim:++stim=$$stim} $$seed)
 
 top_small-build:
 	@mkdir -p build/top_small $(COV_DIR)/top_small; rm -f build/top_small/build.ok; \

@@ -33,6 +33,16 @@ BENCH = {
 SELECT = "mutant_id"
 
 
+# The seed of a case with random tready stalls, as make passes it.
+def stall_seed(case):
+    with open("dv/cases.mk", encoding="utf-8") as cases:
+        for line in cases:
+            match = re.match(rf"STALL_SEED\.{case}\s*:=\s*(\d+)\s*$", line)
+            if match:
+                return [f"+stall_seed={match.group(1)}"]
+    return []
+
+
 # TABLE
 def read_table():
     rows = []
@@ -287,7 +297,7 @@ def command(bench, test, row):
         return [binary, *SIM_ARGS, *select]
     case = test.split("/")[1]
     return [binary, *SIM_ARGS, *select, f"+case={case}", f"+stim={CASE_DIR}/{case}/stim.hex",
-            f"+out={ROOT}/runs/{name}_{case}_tracks.out"]
+            f"+out={ROOT}/runs/{name}_{case}_tracks.out", *stall_seed(case)]
 
 
 def verdict(log_path, rc, timed_out):

@@ -19,6 +19,13 @@ module mtf_out_bfm (
   logic [31:0] random_state;
   int unsigned random_left;
 
+  // STALL FIGURES
+  int unsigned seed_value;
+  longint unsigned low_cycles;  // tready low, planned or random
+  longint unsigned random_low_cycles;
+  int unsigned random_stalls;
+  logic [31:0] pattern_sum;  // cycles of the random stalls, folded
+
   function void open(string path);
     fd = $fopen(path, "w");
     if (fd == 0) error($sformatf("cannot write received beats to %s", path));
@@ -30,7 +37,14 @@ module mtf_out_bfm (
   endfunction
 
   function void seed(int unsigned value);
+    seed_value = value;
     random_state = value == 0 ? 32'h1 : value;
+  endfunction
+
+  function string stall_figures();
+    return $sformatf(
+        "tready low in %0d cycles, %0d of them in %0d random stalls from seed %0d (pattern %08h)",
+        low_cycles, random_low_cycles, random_stalls, seed_value, pattern_sum);
   endfunction
 
   // xorshift32, so that a seed gives the same pattern on every simulator
@@ -52,15 +66,21 @@ module mtf_out_bfm (
 
   always @(posedge clk) begin
     bit ready;
+    bit random_low;
     if (bench_reset) begin
       pending = 1'b0;
       random_left = 0;
+      low_cycles = 0;
+      random_low_cycles = 0;
+      random_stalls = 0;
+      pattern_sum = '0;
       tready <= 1'b1;
     end else begin
       // RECORD
       if (!tready) begin
         sink_last_low = cycle;
         sink_ever_low = 1'b1;
+        low_cycles++;
       end
       if (tvalid && !pending) begin
         pending = 1'b1;
@@ -78,14 +98,21 @@ module mtf_out_bfm (
 
       // NEXT TREADY
       ready = 1'b1;
+      random_low = 1'b0;
       if (sink_mode == SINK_RANDOM) begin
         if (random_left != 0) begin
-          ready = 1'b0;
+          random_low = 1'b1;
           random_left--;
         end else if (random_next() % 16 == 0) begin
-          ready = 1'b0;
+          random_low = 1'b1;
           random_left = random_next() % 3;
+          random_stalls++;
+          pattern_sum = {pattern_sum[30:0], pattern_sum[31]} ^ 32'(cycle);
         end
+      end
+      if (random_low) begin
+        ready = 1'b0;
+        random_low_cycles++;
       end
       if (sink_stall_left != 0) begin
         ready = 1'b0;

@@ -137,6 +137,7 @@ module tb_top;
   logic [31:0] geo_stage[2];
   longint unsigned first_slot;
   longint unsigned stall_cycles;  // sink stalls planned by the case
+  bit stall_seed_set;
   bit lane_watch;  // look for the first lane transfer from lane_watch_from on
   bit exact_loaded;  // counters that the headers only bound, from the model
   longint unsigned exact_list_full;
@@ -251,6 +252,7 @@ module tb_top;
     $display("SUMMARY %s: %0d header timing checks, worst latency %0d cycles (limit %0d)%s",
              case_name, sb.timing_checks, sb.worst_latency, LATENCY_LIMIT,
              choose(sb.latency_seen, "", ", no track measured with tready high"));
+    $display("SUMMARY %s: %s", case_name, sink.stall_figures());
     if (error_count == 0) $display("PASS %s", case_name);
     else $display("FAIL %s (%0d errors, first: %s)", case_name, error_count, first_error);
     $finish;
@@ -1074,6 +1076,7 @@ module tb_top;
       if (sb.frames_dropped != 0) error($sformatf("%0d events dropped", sb.frames_dropped));
       if (!sink_ever_low || sb.frames_truncated == 0) error("stalls truncated no frame");
     end
+    if (sink_mode == SINK_RANDOM && sink.random_stalls == 0) error("random tready never low");
     if (case_name == "en_stub_window" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
     if (case_name == "next_event_fits") check_handover();
@@ -1149,6 +1152,12 @@ module tb_top;
     watchdog_limit = cycle + run_length(stim);
     if (case_name == "mixed_layers_stall") sink_mode = SINK_RANDOM;
     if (case_name == "fit_full_load_stall") sink_mode = SINK_RANDOM;
+    if (sink_mode == SINK_RANDOM) begin
+      // A random pattern from a default seed would repeat in every case, so
+      // each case names its own.
+      if (!stall_seed_set) error($sformatf("case %s needs +stall_seed=<n>", case_name));
+      note($sformatf("random tready stalls from seed %0d", sink.seed_value));
+    end
     apply_config(stim, 1'b0);
     sb.start_phase(frames);
     first_slot = cycle + CONFIG_GAP;
@@ -1742,8 +1751,8 @@ module tb_top;
     // holds psel from one access phase into the next setup phase.
     if (!$value$plusargs("apb_gap=%d", apb.gap_cycles)) apb.gap_cycles = 1;
     trace = $test$plusargs("trace");
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    sink.seed(seed);
+    stall_seed_set = $value$plusargs("stall_seed=%d", seed);
+    sink.seed(stall_seed_set ? seed : 1);
     timer = new;
     sb = new(timer);
     run_case();
