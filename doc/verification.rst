@@ -87,9 +87,11 @@ its name unless a plusarg names them:
    * - ``+counts2``
      - ``X_post.cnt``
      - The same counts for the events after a reset in mid-traffic
-   * - ``+seed``
-     - 1
-     - Seed of the random ``tready`` pattern
+   * - ``+stall_seed``
+     - none
+     - Seed of the random ``tready`` pattern. A case with random stalls
+       fails without it, and make passes the case's own ``STALL_SEED.<case>``
+       from ``dv/cases.mk``
    * - ``+apb_gap``
      - 1
      - Idle cycles between APB transfers. At 0, the default of
@@ -120,8 +122,8 @@ The bench is made of plain SystemVerilog modules and classes:
        expected answer and the wait states (none on registers, at most 36 on
        the tables).
    * - ``mtf_out_bfm.sv``
-     - Output sink. ``tready`` is high, random with short stalls from a fixed
-       seed, or held low by the case. It records every beat with the cycle it
+     - Output sink. ``tready`` is high, random with short stalls from the
+       case's seed, or held low by the case. It records every beat with the cycle it
        appeared and the cycle it was accepted, writes the received beats file
        and asserts the AXI4-Stream rules, including no gap inside a frame.
    * - ``mtf_scoreboard.sv``
@@ -138,8 +140,9 @@ checked for ``pslverr`` against the register map. The first slot begins 4
 cycles after the last write, and slot ``k`` begins ``36 k`` cycles after it.
 Once the last event's frame is due, the bench reads back every register and
 every table word written, the counters, ``STATUS``, ``IRQ_EN`` with ``irq``,
-and ``SLOT_STATUS``. It then prints two ``SUMMARY`` lines (frames, tracks,
-truncations, drops, aborts, worst latency) and ``PASS <case>`` or
+and ``SLOT_STATUS``. It then prints three ``SUMMARY`` lines (frames, tracks,
+truncations, drops, aborts, worst latency, and the cycles of low ``tready``
+with the random stalls and their seed) and ``PASS <case>`` or
 ``FAIL <case>`` exactly once. A run that reaches the watchdog limit fails.
 
 Checks
