@@ -27,14 +27,39 @@ if [[ $design == *.f ]]; then
 else
   [ -f "$cells/sg13g2_stdcell.v" ] || fail "PDK_ROOT does not hold the SG13G2 cell models"
 
-  # The buffers of synthesis are removed and their output nets read from
-  # their inputs, or assigned where they drive a port. They pass their input
-  # unchanged, and even as assignments they took the compile of the small top
-  # past 7 GB.
-  command -v python3 > /dev/null || fail "python3 missing"
-  python3 dv/gate/unbuffer.py "$design" --out "$dir/netlist.v" || fail "buffer removal from $design"
+  # BUFFER REMOVAL
+  # Yosys maps every buffer and delay cell to a plain connection and merges
+  # the nets it joined, so the netlist keeps its function by construction.
+  # With the buffers in, or as assignments, Icarus took the small top past
+  # 7 GB. The map is used only for cells whose Liberty function is exactly A.
+  lib=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+  map=dv/gate/unbuffer_map.v
+  [ -f "$lib" ] || fail "PDK_ROOT does not hold the SG13G2 Liberty files"
+  command -v "${YOSYS:-yosys}" > /dev/null || fail "yosys missing"
+  mapped=$(sed -n 's/.*techmap_celltype = "\([^"]*\)".*/\1/p' "$map")
+  [ -n "$mapped" ] || fail "no cell list in $map"
+  for cell in $mapped; do
+    pins=$(awk -v cell="$cell" '
+      /^  cell \(/ { inside = $0 ~ "\\(" cell "\\)" }
+      inside && /pin \(|direction|function|three_state/ { gsub(/[ ;{]/, ""); print }' "$lib" |
+      sort | tr '\n' ' ')
+    [ "$pins" = 'direction:"input" direction:"output" function:"A" pin(A) pin(X) ' ] ||
+      fail "$cell is not a plain buffer from A to X in $lib (${pins:-not found})"
+  done
+  "${YOSYS:-yosys}" -q -l "$dir/unbuffer.log" -p "
+    read_liberty -lib $lib
+    read_verilog -lib dv/gate/mtf_sram_1p.v dv/gate/mtf_sram_2p.v
+    read_verilog $design
+    hierarchy -check
+    techmap -map $map
+    select -assert-none t:sg13g2_buf_* t:sg13g2_dlygate*
+    opt_clean -purge
+    write_verilog -noattr -noexpr $dir/netlist.v" > /dev/null 2>&1 ||
+    fail "buffer removal from $design, see $dir/unbuffer.log"
+  unused=$(awk '/^Removed [0-9]+ unused cells/ { sum += $2 } END { print sum + 0 }' "$dir/unbuffer.log")
   echo "netlist $design: $(grep -c -E '^ +sg13g2_' "$design") cells written," \
-    "$(grep -c -E '^ +sg13g2_' "$dir/netlist.v") after buffer removal"
+    "$(grep -c -E '^ +sg13g2_' "$dir/netlist.v") after buffer removal," \
+    "$unused unused cells removed"
   sources=("$dir/netlist.v" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"
     dv/gate/mtf_sram_model.v dv/gate/mtf_sram_1p.v dv/gate/mtf_sram_2p.v)
 fi
