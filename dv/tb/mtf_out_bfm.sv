@@ -42,6 +42,7 @@ module mtf_out_bfm (
   endfunction
 
   function string stall_figures();
+    if (random_stalls == 0) return $sformatf("tready low in %0d cycles, none at random", low_cycles);
     return $sformatf(
         "tready low in %0d cycles, %0d of them in %0d random stalls from seed %0d (pattern %08h)",
         low_cycles, random_low_cycles, random_stalls, seed_value, pattern_sum);
