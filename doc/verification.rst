@@ -90,8 +90,8 @@ its name unless a plusarg names them:
    * - ``+stall_seed``
      - none
      - Seed of the random ``tready`` pattern. A case with random stalls
-       fails without it, and make passes the case's own ``STALL_SEED.<case>``
-       from ``dv/cases.mk``
+       fails without it or when the seed draws no stall, and make passes the
+       case's own ``STALL_SEED.<case>`` from ``dv/cases.mk``
    * - ``+apb_gap``
      - 1
      - Idle cycles between APB transfers. At 0, the default of
@@ -298,10 +298,19 @@ of ``GATE_TOP`` at the small size (``mtf_top`` by default). The cell models
 are read without their timing checks, so every cell is zero-delay and every
 flop starts unknown. The SRAM macros run on the project's own models
 (``dv/gate/mtf_sram_*.v``), which give unknown data for an unknown enable or
-address. The buffers of synthesis, most of the cells of the small top, are
-removed before the compile by ``dv/gate/unbuffer.py``, which reads each
-buffered net from the buffer's input. Even as assignments they took the
-compile past 7 GB.
+address.
+
+The buffers of synthesis are removed before the compile, because with them,
+even as assignments, Icarus took the small top past 7 GB. ``dv/gate/run.sh``
+reads the netlist into Yosys with the SG13G2 Liberty cells as black boxes,
+maps every buffer and delay cell (``sg13g2_buf_*``, ``sg13g2_dlygate4sd*``)
+to a plain connection with ``dv/gate/unbuffer_map.v``, joins the nets with
+``opt_clean -purge`` and writes the netlist again. The netlist keeps its
+function by construction, as long as every mapped cell is a buffer, so the
+script first checks in the Liberty file that each cell of the map has one
+input ``A`` and one output ``X`` with the function ``A``. It fails when a
+buffer or delay cell is left after the map, for example a size that the map
+does not name.
 
 .. list-table::
    :header-rows: 1
