@@ -369,11 +369,10 @@ removed in the RTL:
   seed, so any known content of the register gives the same result.
 
 With all three changes, ``make gate`` passes on the joined small-top netlist
-(1,059,321 cells with the synthesis buffers): ``tb_gate`` keeps every
-control output known, and ``tb_gate_case`` gives its 17 output beats equal
-to the model's in 645 s of Icarus. The units that do not use
-``mtf_ram_1r1w`` kept their netlists from before the change, which does not
-touch their sources.
+(1,059,321 cells with the synthesis buffers, 372,381 cell instances in its
+module text after buffer removal, against 688,539 before). ``tb_gate`` keeps
+every control output known, and ``tb_gate_case`` gives its 17 output beats
+equal to the model's in 503 s of Icarus after a 189 s compile.
 
 Test plan
 ---------
