@@ -87,9 +87,11 @@ its name unless a plusarg names them:
    * - ``+counts2``
      - ``X_post.cnt``
      - The same counts for the events after a reset in mid-traffic
-   * - ``+seed``
-     - 1
-     - Seed of the random ``tready`` pattern
+   * - ``+stall_seed``
+     - none
+     - Seed of the random ``tready`` pattern. A case with random stalls
+       fails without it or when the seed draws no stall, and make passes the
+       case's own ``STALL_SEED.<case>`` from ``dv/cases.mk``
    * - ``+apb_gap``
      - 1
      - Idle cycles between APB transfers. At 0, the default of
@@ -120,8 +122,8 @@ The bench is made of plain SystemVerilog modules and classes:
        expected answer and the wait states (none on registers, at most 36 on
        the tables).
    * - ``mtf_out_bfm.sv``
-     - Output sink. ``tready`` is high, random with short stalls from a fixed
-       seed, or held low by the case. It records every beat with the cycle it
+     - Output sink. ``tready`` is high, random with short stalls from the
+       case's seed, or held low by the case. It records every beat with the cycle it
        appeared and the cycle it was accepted, writes the received beats file
        and asserts the AXI4-Stream rules, including no gap inside a frame.
    * - ``mtf_scoreboard.sv``
@@ -138,8 +140,9 @@ checked for ``pslverr`` against the register map. The first slot begins 4
 cycles after the last write, and slot ``k`` begins ``36 k`` cycles after it.
 Once the last event's frame is due, the bench reads back every register and
 every table word written, the counters, ``STATUS``, ``IRQ_EN`` with ``irq``,
-and ``SLOT_STATUS``. It then prints two ``SUMMARY`` lines (frames, tracks,
-truncations, drops, aborts, worst latency) and ``PASS <case>`` or
+and ``SLOT_STATUS``. It then prints three ``SUMMARY`` lines (frames, tracks,
+truncations, drops, aborts, worst latency, and the cycles of low ``tready``
+with the random stalls and their seed) and ``PASS <case>`` or
 ``FAIL <case>`` exactly once. A run that reaches the watchdog limit fails.
 
 Checks
@@ -295,10 +298,19 @@ of ``GATE_TOP`` at the small size (``mtf_top`` by default). The cell models
 are read without their timing checks, so every cell is zero-delay and every
 flop starts unknown. The SRAM macros run on the project's own models
 (``dv/gate/mtf_sram_*.v``), which give unknown data for an unknown enable or
-address. The buffers of synthesis, most of the cells of the small top, are
-removed before the compile by ``dv/gate/unbuffer.py``, which reads each
-buffered net from the buffer's input. Even as assignments they took the
-compile past 7 GB.
+address.
+
+The buffers of synthesis are removed before the compile, because with them,
+even as assignments, Icarus took the small top past 7 GB. ``dv/gate/run.sh``
+reads the netlist into Yosys with the SG13G2 Liberty cells as black boxes,
+maps every buffer and delay cell (``sg13g2_buf_*``, ``sg13g2_dlygate4sd*``)
+to a plain connection with ``dv/gate/unbuffer_map.v``, joins the nets with
+``opt_clean -purge`` and writes the netlist again. The netlist keeps its
+function by construction, as long as every mapped cell is a buffer, so the
+script first checks in the Liberty file that each cell of the map has one
+input ``A`` and one output ``X`` with the function ``A``. It fails when a
+buffer or delay cell is left after the map, for example a size that the map
+does not name.
 
 .. list-table::
    :header-rows: 1
@@ -357,11 +369,10 @@ removed in the RTL:
   seed, so any known content of the register gives the same result.
 
 With all three changes, ``make gate`` passes on the joined small-top netlist
-(1,059,321 cells with the synthesis buffers): ``tb_gate`` keeps every
-control output known, and ``tb_gate_case`` gives its 17 output beats equal
-to the model's in 645 s of Icarus. The units that do not use
-``mtf_ram_1r1w`` kept their netlists from before the change, which does not
-touch their sources.
+(1,059,321 cells with the synthesis buffers, 372,381 cell instances in its
+module text after buffer removal, against 688,539 before). ``tb_gate`` keeps
+every control output known, and ``tb_gate_case`` gives its 17 output beats
+equal to the model's in 503 s of Icarus after a 189 s compile.
 
 Test plan
 ---------
