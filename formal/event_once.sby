@@ -24,7 +24,7 @@ grid: abc scorr; dc2; bmc3
 tracked: abc scorr; dc2; bmc3
 
 [script]
-read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p --blackboxed-module mtf_rz_seed --blackboxed-module mtf_kf_recip --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v event_once_prop.sv
+read_slang -DMTF_SMALL --no-implicit-memories --blackboxed-module mtf_kf_update --blackboxed-module mtf_ram_1p --blackboxed-module mtf_rz_seed --blackboxed-module mtf_kf_recip --top event_once_prop mtf_reset_sync.v mtf_ram_1p.v mtf_ram_1r1w.v mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v mtf_stub_fmt.v mtf_stub_buf.v mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v mtf_stub_collect_cand.v mtf_stub_collect.v mtf_rz_seed.v mtf_rz_filter.v mtf_kf_recip.v mtf_kf_view_product.v mtf_kf_view_numerator.v mtf_kf_view_residual.v mtf_kf_view_gain.v mtf_kf_view_state.v mtf_kf_view.v mtf_kf_update.v mtf_kf_prep.v mtf_kf_engine.v mtf_kf.v mtf_track_sel_popcount.v mtf_track_sel_cmp.v mtf_track_sel_rank.v mtf_track_sel.v mtf_out.v mtf_regs_stat.v mtf_regs.v mtf_top.v event_once_prop.sv
 hierarchy -top event_once_prop
 
 # Stub words after link_rx and stub_fmt
@@ -105,6 +105,7 @@ opt_clean
 [files]
 rtl/mtf_defs.vh
 rtl/mtf_kf_recip_table.vh
+rtl/mtf_kf_update_func.vh
 rtl/mtf_reset_sync.v
 rtl/mtf_ram_1p.v
 rtl/mtf_ram_1r1w.v
@@ -124,6 +125,12 @@ rtl/mtf_stub_collect.v
 rtl/mtf_rz_seed.v
 rtl/mtf_rz_filter.v
 rtl/mtf_kf_recip.v
+rtl/mtf_kf_view_product.v
+rtl/mtf_kf_view_numerator.v
+rtl/mtf_kf_view_residual.v
+rtl/mtf_kf_view_gain.v
+rtl/mtf_kf_view_state.v
+rtl/mtf_kf_view.v
 rtl/mtf_kf_update.v
 rtl/mtf_kf_prep.v
 rtl/mtf_kf_engine.v

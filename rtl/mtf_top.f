@@ -19,6 +19,12 @@ rtl/mtf_stub_collect.v
 rtl/mtf_rz_seed.v
 rtl/mtf_rz_filter.v
 rtl/mtf_kf_recip.v
+rtl/mtf_kf_view_product.v
+rtl/mtf_kf_view_numerator.v
+rtl/mtf_kf_view_residual.v
+rtl/mtf_kf_view_gain.v
+rtl/mtf_kf_view_state.v
+rtl/mtf_kf_view.v
 rtl/mtf_kf_update.v
 rtl/mtf_kf_prep.v
 rtl/mtf_kf_engine.v

@@ -84,7 +84,7 @@ bind mtf_kf_update mtf_kf_cov_chk u_mtf_kf_cov_chk (
     .out_hit    (out_hit),
     .out_p      (out_p),
     .out_sat    (out_sat),
-    .x_sat      (x_sat),
+    .x_sat      ({g_view[1].u_view.u_state.x_sat, g_view[0].u_view.u_state.x_sat}),
     .range_error(range_error),
     .recip_hit  (hit_pipe[6]),
     .recip_t0   (g_view[0].u_recip.product_t),
