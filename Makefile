@@ -458,13 +458,14 @@ accuracy:
 # dv/mutants/run.py runs the deliberate test bugs of dv/mutants/table.rst.
 # Each row is first planted alone in its own copy of rtl/ under
 # build/mutants/<id>/ and read by Verilator's front end with the module of its
-# file as top. A row that the front end refuses does not build. The other rows
-# are planted together in one more copy (build/mutants/shared/), each behind a
-# select that the bench sets with +mutant=<number>, so each bench is built
-# once for all rows. Without the plusarg that copy is the product RTL, and the
-# named tests must pass on it. Then every row runs its own test, MUTANT_JOBS
-# at a time. A row passes when it is killed, has left the table, or survives
-# with an eqy proof (dv/mutants/<id>.eqy) or a waiver recorded in the table.
+# file as top (for a header, each module that includes it). A row that the
+# front end refuses does not build. The other rows are planted together in one
+# more copy (build/mutants/shared/), each behind a select that the bench sets
+# with +mutant=<number>, so each bench is built once for all rows. Without the
+# plusarg that copy is the product RTL, and the named tests must pass on it.
+# Then every row runs its own test, MUTANT_JOBS at a time. A row passes when it
+# is killed, has left the table, or survives with an eqy proof
+# (dv/mutants/<id>.eqy) or a waiver recorded in the table.
 MUTANT_JOBS ?= 3
 MUTANT_OPT ?= -O1
 MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
@@ -503,7 +504,9 @@ mutants/eqy/%:
 
 # A formal proof about a mutant (dv/mutants/<id>.sby) reads the mutated file
 # with its module renamed <module>_gate, so that it can hold the product
-# module beside it. It passes when every task ends with DONE (PASS).
+# module beside it. A mutated header gives every module that includes it,
+# renamed, and a copy of the header in the same gate/ folder. It passes when
+# every task ends with DONE (PASS).
 mutants/sby/%:
 	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; \
 	if ! $(PYTHON) dv/mutants/run.py --plant-only --copies build/mutants/eqy $* > $$log 2>&1; then \

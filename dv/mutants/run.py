@@ -112,14 +112,38 @@ def plant(row, root=ROOT):
     return work, None
 
 
+def includers(header, root="rtl"):
+    """Module files of <root> that include the header, by name."""
+    name = os.path.basename(header)
+    found = []
+    for entry in sorted(os.listdir(root)):
+        path = os.path.join(root, entry)
+        if entry.endswith(".v") and re.search(rf'^\s*`include\s+"{re.escape(name)}"',
+                                               "\n".join(read_lines(path)), re.M):
+            found.append(os.path.join("rtl", entry))
+    return found
+
+
+def module_files(row, root="rtl"):
+    """The row's file, or for a header the module files that include it."""
+    if row["file"].endswith(".vh"):
+        return includers(row["file"], root)
+    return [row["file"]]
+
+
 def gate_module(work, row):
     """<copy>/gate/<module>_gate.v: the mutated file with its module renamed, so
-    that a formal miter can hold the product module and the mutant at once."""
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
-    lines = read_lines(os.path.join(work, row["file"]))
-    lines = [re.sub(rf"^module {module}\b", f"module {module}_gate", line) for line in lines]
+    that a formal miter can hold the product module and the mutant at once. A
+    header row gives every module that includes it, and the mutated header
+    beside them."""
     os.makedirs(os.path.join(work, "gate"), exist_ok=True)
-    write_lines(os.path.join(work, "gate", f"{module}_gate.v"), lines)
+    if row["file"].endswith(".vh"):
+        shutil.copy(os.path.join(work, row["file"]), os.path.join(work, "gate"))
+    for name in module_files(row, os.path.join(work, "rtl")):
+        module = os.path.splitext(os.path.basename(name))[0]
+        lines = read_lines(os.path.join(work, name))
+        lines = [re.sub(rf"^module {module}\b", f"module {module}_gate", line) for line in lines]
+        write_lines(os.path.join(work, "gate", f"{module}_gate.v"), lines)
 
 
 def code(line):
@@ -195,6 +219,7 @@ def plant_shared(rows):
         if os.path.isfile(path):
             with open(path, encoding="utf-8") as source:
                 texts[path] = source.read()
+    selects = set()
     for name, file_rows in by_file.items():
         lines = texts[name].split("\n")
         edits = []
@@ -212,6 +237,13 @@ def plant_shared(rows):
                 refused[row["id"]] = f"statement shared with {below[3]['id']}"
                 continue
             lines[start:end + 1] = [text]
+        texts[name] = "\n".join(lines)
+        selects.update(module_files(file_rows[0]))
+
+    # The select is declared in every module that holds a planted row, for a
+    # header in every module that includes it.
+    for name in selects:
+        lines = texts[name].split("\n")
         module = next(at for at, line in enumerate(lines) if line.startswith("module "))
         ports = next(at for at in range(module, len(lines)) if lines[at].strip() == ");")
         lines[ports + 1:ports + 1] = [
@@ -239,16 +271,24 @@ def plant_shared(rows):
 # BUILD AND RUN
 def front_end(row):
     """Verilator's front end on the row's own copy, with the module of its file
-    as top. A mutant that it refuses does not build."""
+    as top, or each module that includes a header. A mutant that it refuses
+    does not build."""
     work, gone = plant(row)
     if gone:
         return gone
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    names = module_files(row)
+    if not names:
+        return "does not build (no module includes the header)"
     log = os.path.join(work, "front_end.log")
+    rc = 0
     with open(log, "w", encoding="utf-8") as out:
-        rc = subprocess.run(["verilator", "--lint-only", *VERILATE[2:], "--top-module", module,
-                             "-f", "rtl/mtf_top.f"], cwd=work, stdout=out,
-                            stderr=subprocess.STDOUT).returncode
+        for name in names:
+            module = os.path.splitext(os.path.basename(name))[0]
+            rc = subprocess.run(["verilator", "--lint-only", *VERILATE[2:], "--top-module",
+                                 module, "-f", "rtl/mtf_top.f"], cwd=work, stdout=out,
+                                stderr=subprocess.STDOUT).returncode
+            if rc != 0:
+                break
     if rc == 0:
         return None
     with open(log, encoding="utf-8", errors="replace") as text:
