@@ -868,6 +868,46 @@ views side by side:
      - after the last round only: ``r_ref * x1`` and ``x1 * (-yK)``
        partial products, their sums, rounding and saturation to the beat
 
+The update of one engine is ``mtf_kf_update``. It holds the pipeline of the
+shared values (valid, hit, ``a``, phi, z and the incoming saturation flag),
+one reciprocal ``mtf_kf_recip`` per view and the output assembly, and it
+instantiates the filter of one view, ``mtf_kf_view``, for r-phi and for r-z
+with ``VAR_SHIFT`` as a parameter. The view is cut at its pipeline
+registers into five stage modules, so that each can be laid out alone with
+registered outputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Module
+     - Stages
+     - Work
+   * - ``mtf_kf_view_product``
+     - 1, 2
+     - ``a * P11`` and ``a * Q12`` and their sums ``A1``, ``A2``, ``fl(P) * Vr``,
+       ``E1`` and ``W``
+   * - ``mtf_kf_view_numerator``
+     - 3, 4
+     - ``v1``, ``v2`` and their ``norm``, ``C``, ``P22 + V - 2 A2``, ``E2``,
+       align ``N11`` and ``N12``
+   * - ``mtf_kf_view_residual``
+     - 5 to 8
+     - ``S`` to the reciprocal, ``N11``, ``N12``, ``N22``, ``B``, ``res``
+       and its ``norm``, the x part entering
+   * - ``mtf_kf_view_gain``
+     - 9 to 11
+     - ``g1``, ``g2``, ``g3``, the products with ``y`` and the shift amounts
+   * - ``mtf_kf_view_state``
+     - 12, 13
+     - shifts and clamps, ``x1'``, ``x2'``, ``chi2'``, ``P'``, ``Q12'``,
+       ``D'`` and the saturation flag
+
+The float helpers (``norm``, alignment and the clamped shift) are in
+``rtl/mtf_kf_update_func.vh``, which each stage module includes. The
+saturation flag of a view is registered in ``mtf_kf_view_state``, and
+``mtf_kf_update`` ORs the two flags with the delayed incoming flag.
+
 Error budget
 ~~~~~~~~~~~~
 
