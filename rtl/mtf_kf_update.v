@@ -41,7 +41,6 @@ module mtf_kf_update (
   output wire [2*KF_XS_W-1:0] out_x;  // passed through when out_hit is low
   output wire out_sat;
 
-
   // WIDTHS
   localparam integer L_W = $clog2(KF_S_W);
 
