@@ -464,16 +464,13 @@ accuracy:
 # once for all rows. Without the plusarg that copy is the product RTL, and the
 # named tests must pass on it. Then every row runs its own test, MUTANT_JOBS
 # at a time. A row passes when it is killed, has left the table, or survives
-# with an eqy proof (dv/mutants/<id>.eqy) or a waiver recorded in the table.
+# with an eqy or sby proof (dv/mutants/<id>.eqy, <id>.sby) or a waiver
+# recorded in the table.
 MUTANT_JOBS ?= 3
 MUTANT_OPT ?= -O1
 MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_SBY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.sby))))
 MUTANT_EQY_MEMORY ?= 6000000
-
-# Known issues: survivors without a test that kills them or a proof, listed
-# in README.md.
-KNOWN_FAIL += mutants/M11
 
 .PHONY: mutants mutants-run
 mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY)) $(addprefix mutants/sby/,$(MUTANT_SBY))

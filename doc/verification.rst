@@ -868,15 +868,15 @@ and the others have not been analysed:
   assertion ``a_no_handoff_write`` fails in any test that uses them, so the
   argument is checked in every run but not proven.
 - ``mtf_kf_update`` (2 branches): both arms of the clamp taken when a
-  left shift overflows, on the line of mutant M11. The saturation segment of
-  ``unit/kf`` drives the largest gain shifts that a hill climb on the model
-  found within the job formats: r-phi gains of ``x1`` of up to 2^34 shifted
-  left by up to 2 bits, of both signs, and chi-square gains of up to 2^47
-  shifted left by up to 16 bits. ``kf_saturation`` reaches chi-square gains
-  of 2^41 shifted left by 9 bits at the top level. None of them takes either
-  arm. The positive arm used to be taken from the random start values of the
-  RAM read registers, which are now reset. We found no input that reaches
-  the clamp.
+  left shift overflows, on the line of mutant M11. ``mutants/sby/M11``
+  proves that no call of ``shift_clamp`` takes them while ``D`` of the input
+  state is at most 1.5 times its seed (see `Mutants`_), and ``a_shift_fits``
+  of ``mtf_kf_clamp_chk`` fails any simulation that does. The saturation
+  segment of ``unit/kf`` drives the largest gain shifts that a hill climb on
+  the model found within the job formats: r-phi gains of ``x1`` of up to
+  2^34 shifted left by up to 2 bits, of both signs, and chi-square gains of
+  up to 2^47 shifted left by up to 16 bits. ``kf_saturation`` reaches
+  chi-square gains of 2^41 shifted left by 9 bits at the top level.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
@@ -1593,15 +1593,82 @@ recorded.
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
-killed (M14 by ``relock_traffic``), M01, M30 and M24 are proven equivalent
-(M24 in the small configuration only), and M03 and M28 are waived with their
-reasons in the table. One survives and is a listed known failure:
+killed (M14 by ``relock_traffic``), M01, M30, M24 and M11 are proven
+equivalent (M24 in the small configuration only, M11 for a range of the
+input state, below), and M03 and M28 are waived with their reasons in the
+table.
 
-- M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows).
-  No test drives a Kalman update into that clamp with a negative value.
-  ``unit/kf`` with its saturation segment, ``top/kf_saturation`` and eight
-  other top-level cases were tried, and a search of the model for the
-  largest gain terms that the formats allow stays below the clamp.
+M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows)
+survives every test. ``unit/kf`` with its saturation segment,
+``top/kf_saturation`` and eight other top-level cases were tried. The
+mutated line runs only when ``shift_clamp`` shifts left by less than
+``out_w`` bits and the result leaves its 64 bits. The clamp for a shift of
+``out_w`` or more is another line, which the mutant leaves alone. The
+function has six calls in each view:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 36
+
+   * - Call
+     - Value
+     - Left shift
+     - Overflow
+   * - ``z1``, ``z2`` (``x1``, ``x2`` gains)
+     - ``g y``, 36 bits signed
+     - at most 26 (``out_w`` 27)
+     - never, by widths
+   * - ``z3`` (chi-square gain)
+     - ``g3 y``, 34 bits unsigned
+     - at most 18 (``out_w`` 19)
+     - never, by widths
+   * - ``q11``, ``q12``, ``q22``
+     - ``f(N) y``, 34 bits unsigned
+     - ``e(N) - L - 17``, at most 33 (``out_w`` 34)
+     - from 30 bits, which needs ``e(N) >= 47 + L``
+
+``e(N)`` is at most 43 from the ``fl(P) Vr 2^s`` term for any ``P`` and
+``Vr`` of their formats, so only ``D`` can raise it to 47. With
+``D <= 1.5 * 2^62``, 1.5 times the seed, ``e(N) <= 46`` and the shift is at
+most 29 bits for any ``S``. ``dv/mutants/M11.sby`` proves this on the
+product module with ``mutants/sby/M11``. Its property module
+(``dv/mutants/mutant_m11_clamp_prop.sv``) is bound into ``mtf_kf_update``,
+the top of the proof, and recomputes the overflow from the arguments of all
+twelve calls. Its one assumption is the range of ``D`` in both views of
+every valid input, which the architecture notes derive from the seed and
+``S >= V - 3``. That range is not proven. The bound checker
+``dv/checkers/mtf_kf_clamp_chk.sv`` asserts it (``a_d_range``) in every
+simulation that holds ``mtf_kf_update``, beside the same overflow property
+(``a_shift_fits``). The reciprocal is cut, so ``y`` and ``L`` are free, and
+so are the stage-11 gain products and shift amounts and the ``f(N) y``
+products, whose widths alone bound them, and the ``fl(P) Vr`` products,
+which enter only through their width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 26 10 12
+
+   * - Task
+     - Checks
+     - Engine, mode, depth
+     - Result
+     - Run time
+   * - ``clamp``
+     - No call of either view overflows, for every reachable state
+     - smtbmc bitwuzla, prove, k-induction depth 13
+     - PASS
+     - 2.3 min
+   * - ``cover``
+     - A 29-bit left shift of ``f(N11) y`` and of ``f(N22) y`` is reached
+     - smtbmc bitwuzla, cover, depth 13
+     - PASS
+     - 3.0 min
+
+The run times are wall times of the two tasks side by side under a load
+average of about 18. The bound is tight: with ``D`` up to ``1.75 * 2^62``
+the ``clamp`` task still passes, and one mantissa step above that it fails
+at ``S = 1``, where the free reciprocal gives ``L = 0``. A trial that allows
+exponent 47 for ``D`` fails as well.
 
 M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
 waived. Every count drops by one modulo 8. The count only decides between two

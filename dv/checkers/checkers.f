@@ -8,6 +8,7 @@ dv/checkers/mtf_regs_chk.sv
 dv/checkers/mtf_regs_stat_chk.sv
 dv/checkers/mtf_kf_chk.sv
 dv/checkers/mtf_kf_cov_chk.sv
+dv/checkers/mtf_kf_clamp_chk.sv
 dv/checkers/mtf_link_rx_chk.sv
 dv/checkers/mtf_stub_fmt_chk.sv
 dv/checkers/mtf_stub_buf_chk.sv

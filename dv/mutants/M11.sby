@@ -1,0 +1,34 @@
+[tasks]
+clamp
+cover
+
+[options]
+clamp: mode prove
+clamp: depth 13
+cover: mode cover
+cover: depth 13
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --no-implicit-memories --blackboxed-module mtf_kf_recip --top mtf_kf_update mtf_kf_recip.v mtf_kf_update.v mutant_m11_clamp_prop.sv
+hierarchy -top mtf_kf_update
+cutpoint -blackbox
+prep -top mtf_kf_update
+flatten
+cutpoint w:*.s11_gy* w:*.s11_sh* w:*.s11_ny* w:*.s2_np11 w:*.s2_nq12 w:*.s2_np22
+opt -full
+setundef -undriven -anyseq
+setundef -anyseq
+select -set coi t:$check %ci*
+delete @coi %n
+opt_clean
+stat
+
+[files]
+rtl/mtf_defs.vh
+rtl/mtf_kf_recip_table.vh
+rtl/mtf_kf_recip.v
+rtl/mtf_kf_update.v
+dv/mutants/mutant_m11_clamp_prop.sv
