@@ -1634,9 +1634,10 @@ most 29 bits for any ``S``. ``dv/mutants/M11.sby`` proves this on the
 product module with ``mutants/sby/M11``. Its property module
 (``dv/mutants/mutant_m11_clamp_prop.sv``) is bound into ``mtf_kf_update``,
 the top of the proof, and recomputes the overflow from the arguments of all
-twelve calls. Its one assumption is the range of ``D`` in both views of
-every valid input, which the architecture notes derive from the seed and
-``S >= V - 3``. That range is not proven. The bound checker
+twelve calls in the cycles that carry a valid update. The engine writes
+back no state from the other cycles. The one assumption is the range of
+``D`` in both views of every valid input, which the architecture notes
+derive from the seed and ``S >= V - 3``. That range is not proven. The bound checker
 ``dv/checkers/mtf_kf_clamp_chk.sv`` asserts it (``a_d_range``) in every
 simulation that holds ``mtf_kf_update``, beside the same overflow property
 (``a_shift_fits``). The reciprocal is cut, so ``y`` and ``L`` are free, and
@@ -1657,18 +1658,20 @@ which enter only through their width.
      - No call of either view overflows, for every reachable state
      - smtbmc bitwuzla, prove, k-induction depth 13
      - PASS
-     - 2.3 min
+     - 0.9 to 2.3 min
    * - ``cover``
      - A 29-bit left shift of ``f(N11) y`` and of ``f(N22) y`` is reached
+       in both views
      - smtbmc bitwuzla, cover, depth 13
      - PASS
-     - 3.0 min
+     - 1.4 to 3.0 min
 
-The run times are wall times of the two tasks side by side under a load
-average of about 18. The bound is tight: with ``D`` up to ``1.75 * 2^62``
-the ``clamp`` task still passes, and one mantissa step above that it fails
-at ``S = 1``, where the free reciprocal gives ``L = 0``. A trial that allows
-exponent 47 for ``D`` fails as well.
+The run times are wall times of two runs of ``make mutants/sby/M11
+MUTANT_JOBS=1``, with the two tasks side by side under a load average of 18
+to 23. The second run took 83 s in all. The proof holds up to ``D = 1.75 * 2^62``. In a
+trial with that bound the ``clamp`` task passed, and one mantissa step
+above it failed at ``S = 1``, where the free reciprocal gives ``L = 0``. A
+trial that allowed exponent 47 for ``D`` failed as well.
 
 M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
 waived. Every count drops by one modulo 8. The count only decides between two

@@ -72,9 +72,11 @@ module mtf_kf_clamp_chk (
 
   // INPUT STATE
   // The formal proof of the shifts (dv/mutants/M11.sby) assumes this.
+  logic state_ok;
+  assign state_ok = d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]);
+
   a_d_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> state_ok);
 
   // NO OVERFLOW
   logic [1:0] shifts_fit;

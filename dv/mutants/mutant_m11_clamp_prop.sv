@@ -79,8 +79,9 @@ module mutant_m11_clamp_prop (
 
   // INPUT STATE
   // The state of a fit is the seed or the output of an earlier update, and
-  // an update never raises D by more than about 1.2 %.
-  always_comb if (in_valid) assume (d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]));
+  // the architecture notes bound the rise of D to about 1.2 % per update.
+  always_comb
+    if (in_valid) assume (d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]));
 
   // NO OVERFLOW
   for (genvar v = 0; v < 2; v++) begin : g_view
@@ -92,13 +93,13 @@ module mutant_m11_clamp_prop (
     logic signed [63:0] q22_value;
     logic checked;
 
-    assign z1_value = 64'($signed(gy1[v*GY_W+:GY_W]));
-    assign z2_value = 64'($signed(gy2[v*GY_W+:GY_W]));
-    assign z3_value = 64'(gy3[v*NY_W+:NY_W]);
+    assign z1_value  = 64'($signed(gy1[v*GY_W+:GY_W]));
+    assign z2_value  = 64'($signed(gy2[v*GY_W+:GY_W]));
+    assign z3_value  = 64'(gy3[v*NY_W+:NY_W]);
     assign q11_value = 64'(ny11[v*NY_W+:NY_W]);
     assign q12_value = 64'(ny12[v*NY_W+:NY_W]);
     assign q22_value = 64'(ny22[v*NY_W+:NY_W]);
-    assign checked = !init_reg && valid_pipe[STAGE];
+    assign checked   = !init_reg && valid_pipe[STAGE];
 
     always_comb if (checked) assert (!overflows(z1_value, sh1[v*SH_W+:SH_W], Z_OUT_W));
     always_comb if (checked) assert (!overflows(z2_value, sh2[v*SH_W+:SH_W], Z_OUT_W));
