@@ -12,12 +12,13 @@ cover: depth 13
 smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories --blackboxed-module mtf_kf_recip --top mtf_kf_update mtf_kf_recip.v mtf_kf_update.v mutant_m11_clamp_prop.sv
+read_slang --no-implicit-memories --blackboxed-module mtf_kf_recip --top mtf_kf_update mtf_kf_recip.v mtf_kf_view_product.v mtf_kf_view_numerator.v mtf_kf_view_residual.v mtf_kf_view_gain.v mtf_kf_view_state.v mtf_kf_view.v mtf_kf_update.v mutant_m11_clamp_prop.sv
 hierarchy -top mtf_kf_update
 cutpoint -blackbox
 prep -top mtf_kf_update
 flatten
-cutpoint w:*.s11_gy* w:*.s11_sh* w:*.s11_ny* w:*.s2_np11 w:*.s2_nq12 w:*.s2_np22
+cutpoint w:*.u_gain.s11_gy* w:*.u_gain.s11_sh* w:*.u_gain.s11_ny*
+cutpoint w:*.u_product.s2_np11 w:*.u_product.s2_nq12 w:*.u_product.s2_np22
 opt -full
 setundef -undriven -anyseq
 setundef -anyseq
@@ -29,6 +30,13 @@ stat
 [files]
 rtl/mtf_defs.vh
 rtl/mtf_kf_recip_table.vh
+rtl/mtf_kf_update_func.vh
 rtl/mtf_kf_recip.v
+rtl/mtf_kf_view_product.v
+rtl/mtf_kf_view_numerator.v
+rtl/mtf_kf_view_residual.v
+rtl/mtf_kf_view_gain.v
+rtl/mtf_kf_view_state.v
+rtl/mtf_kf_view.v
 rtl/mtf_kf_update.v
 dv/mutants/mutant_m11_clamp_prop.sv
