@@ -1598,13 +1598,13 @@ equivalent (M24 in the small configuration only, M11 for a range of the
 input state, below), and M03 and M28 are waived with their reasons in the
 table.
 
-M11 (``mtf_kf_update``, sign of the clamp when a left shift overflows)
-survives every test. ``unit/kf`` with its saturation segment,
-``top/kf_saturation`` and eight other top-level cases were tried. The
-mutated line runs only when ``shift_clamp`` shifts left by less than
-``out_w`` bits and the result leaves its 64 bits. The clamp for a shift of
-``out_w`` or more is another line, which the mutant leaves alone. The
-function has six calls in each view:
+M11 (``shift_clamp`` of ``rtl/mtf_kf_update_func.vh``, sign of the clamp
+when a left shift overflows) survives every test. ``unit/kf`` with its
+saturation segment, ``top/kf_saturation`` and eight other top-level cases
+were tried. The mutated line runs only when ``shift_clamp`` shifts left by
+less than ``out_w`` bits and the result leaves its 64 bits. The clamp for a
+shift of ``out_w`` or more is another line, which the mutant leaves alone.
+The function is called six times in the ``mtf_kf_view_state`` of each view:
 
 .. list-table::
    :header-rows: 1
@@ -1631,19 +1631,20 @@ function has six calls in each view:
 ``Vr`` of their formats, so only ``D`` can raise it to 47. With
 ``D <= 1.5 * 2^62``, 1.5 times the seed, ``e(N) <= 46`` and the shift is at
 most 29 bits for any ``S``. ``dv/mutants/M11.sby`` proves this on the
-product module with ``mutants/sby/M11``. Its property module
+product modules with ``mutants/sby/M11``. Its property module
 (``dv/mutants/mutant_m11_clamp_prop.sv``) is bound into ``mtf_kf_update``,
-the top of the proof, and recomputes the overflow from the arguments of all
-twelve calls in the cycles that carry a valid update. The engine writes
-back no state from the other cycles. The one assumption is the range of
-``D`` in both views of every valid input, which the architecture notes
-derive from the seed and ``S >= V - 3``. That range is not proven. The bound checker
+the top of the proof. It reads the stage-11 registers of ``mtf_kf_view_gain``
+that are the arguments of the twelve calls and recomputes the overflow in
+the cycles that carry a valid update. The engine writes back no state from
+the other cycles. The one assumption is the range of ``D`` in both views of
+every valid input, which the architecture notes derive from the seed and
+``S >= V - 3``. That range is not proven. The bound checker
 ``dv/checkers/mtf_kf_clamp_chk.sv`` asserts it (``a_d_range``) in every
 simulation that holds ``mtf_kf_update``, beside the same overflow property
-(``a_shift_fits``). The reciprocal is cut, so ``y`` and ``L`` are free, and
-so are the stage-11 gain products and shift amounts and the ``f(N) y``
-products, whose widths alone bound them, and the ``fl(P) Vr`` products,
-which enter only through their width.
+(``a_shift_fits``). The reciprocal is cut, so ``y`` and ``L`` are free. The
+gain products, shift amounts and ``f(N) y`` products of stage 11 and the
+``fl(P) Vr`` products of stage 2 are cut as well, because their widths
+alone carry what the proof needs.
 
 .. list-table::
    :header-rows: 1
@@ -1666,12 +1667,16 @@ which enter only through their width.
      - PASS
      - 1.4 to 3.0 min
 
-The run times are wall times of two runs of ``make mutants/sby/M11
+The run times are wall times of three runs of ``make mutants/sby/M11
 MUTANT_JOBS=1``, with the two tasks side by side under a load average of 18
-to 23. The second run took 83 s in all. The proof holds up to ``D = 1.75 * 2^62``. In a
-trial with that bound the ``clamp`` task passed, and one mantissa step
-above it failed at ``S = 1``, where the free reciprocal gives ``L = 0``. A
-trial that allowed exponent 47 for ``D`` failed as well.
+to 23. The last run, on the split update, took 122 s in all. The proof
+holds up to ``D = 1.75 * 2^62``. In a trial with that bound the ``clamp``
+task passed, and one mantissa step above it failed at ``S = 1``, where the
+free reciprocal gives ``L = 0``. A trial that allowed exponent 47 for ``D``
+failed as well, before and after the split. A miter of the product and the
+mutant was tried and dropped. With the cuts above it gave a false
+counterexample, because the cuts did not reach both copies alike, and
+without them its bounded run had not finished step 14 after 5 minutes.
 
 M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
 waived. Every count drops by one modulo 8. The count only decides between two
