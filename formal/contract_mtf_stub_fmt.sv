@@ -95,11 +95,13 @@ module mtf_stub_fmt_contract #(
   end
 
   logic out_start_delay;
+  logic out_spacing;
   logic out_tag_order;
   logic out_tag_held;
   logic out_valid_window;
 
   assign out_start_delay = m_fs_start == start_hist_reg[L_FMT];
+  assign out_spacing = !(m_fs_start && out_started_reg && out_since_reg < AGE_W'(EVENT_PERIOD));
   assign out_tag_order = !m_fs_start ||
       m_fs_tag == (out_started_reg ? out_tag_reg + 1'b1 : TAG_W'(0));
   assign out_tag_held = m_fs_start || !out_started_reg || m_fs_tag == out_tag_reg;
@@ -116,6 +118,7 @@ module mtf_stub_fmt_contract #(
         raw_tag_held : assume (in_tag_held);
         raw_valid_window : assume (in_valid_window);
         fs_start_delay : assert (out_start_delay);
+        fs_spacing : assert (out_spacing);
         fs_tag_order : assert (out_tag_order);
         fs_tag_held : assert (out_tag_held);
         fs_valid_window : assert (out_valid_window);
@@ -130,6 +133,7 @@ module mtf_stub_fmt_contract #(
         raw_tag_held : assert (in_tag_held);
         raw_valid_window : assert (in_valid_window);
         fs_start_delay : assume (out_start_delay);
+        fs_spacing : assume (out_spacing);
         fs_tag_order : assume (out_tag_order);
         fs_tag_held : assume (out_tag_held);
         fs_valid_window : assume (out_valid_window);

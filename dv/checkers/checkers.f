@@ -15,3 +15,4 @@ dv/checkers/mtf_ram_1r1w_chk.sv
 dv/checkers/mtf_formal_props.sv
 dv/checkers/mtf_cover_chk.sv
 dv/checkers/mtf_link_cover_chk.sv
+dv/checkers/mtf_event_front_chk.sv
