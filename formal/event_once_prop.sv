@@ -1,4 +1,4 @@
-// Formal wrapper for mtf_top: every lane event leaves once, in order, on time, within its frame.
+// Formal wrapper for mtf_top with the units replaced by their contracts: every lane event leaves once, in order, on time.
 
 module event_once_prop (
     clk,
@@ -28,6 +28,7 @@ module event_once_prop (
   localparam integer HEADER_DELAY = SLOT_START + D_OUT;  // slot centre to the output header
   localparam integer HEADER_PHASE = HEADER_DELAY % EVENT_PERIOD;
   localparam integer NTRACKS_W = 5;
+  localparam integer RECORD_TO_HEADER = D_OUT_F - T_RECORD;
 
   input logic clk;
   input logic [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
@@ -89,6 +90,12 @@ module event_once_prop (
   end
 
   assign rst_n = cycle_reg >= CYCLE_W'(RESET_CYCLES);
+
+  // The output port is checked from the release of the synchronized
+  // datapath reset on, because the contract of mtf_out holds from then.
+  logic dp_rst_n;
+
+  assign dp_rst_n = u_dut.dp_rst_n;
 
   // APB
   // Any legal APB4 sequence, idle during reset. The enable must be set by
@@ -188,7 +195,7 @@ module event_once_prop (
   logic [NTRACKS_W-1:0] beats_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       frame_open_reg <= 1'b0;
       first_header_reg <= 1'b1;
       beats_reg <= '0;
@@ -205,148 +212,27 @@ module event_once_prop (
   end
 
   header_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !header_out || header_tag ==
       (first_header_reg ? TAG_W'(0) : frame_tag_reg + 1'b1) + TAG_W'(header_dropped));
   header_closes_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) !(header_out && frame_open_reg));
+  assert property (@(posedge clk) disable iff (!dp_rst_n) !(header_out && frame_open_reg));
   header_track_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !header_out || header_tracks <= NTRACKS_W'(N_TRACK));
   track_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) !track_out || frame_open_reg);
+  assert property (@(posedge clk) disable iff (!dp_rst_n) !track_out || frame_open_reg);
   trailer_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) !trailer_out || frame_open_reg);
+  assert property (@(posedge clk) disable iff (!dp_rst_n) !trailer_out || frame_open_reg);
   trailer_tag_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !trailer_out || trailer_tag == frame_tag_reg);
   trailer_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !trailer_out || m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == beats_reg);
   trailer_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !m_axis_tvalid || m_axis_tlast == (m_axis_tuser == OBEAT_TRAILER));
-
-  // OUTPUT FRAME INVARIANTS
-  // The frame state of mtf_out against the frame seen at the port, so that
-  // the frame checks close by induction. They are proved with them.
-  localparam [2:0] OUT_RESUME = 3'd0;
-  localparam [2:0] OUT_IDLE = 3'd1;
-  localparam [2:0] OUT_TRACK = 3'd2;
-  localparam integer RECORD_PTR_W = $clog2(RECORD_DEPTH) + 1;
-  localparam integer DUE_DEPTH = 8;  // due queue of mtf_out in the small configuration
-  localparam integer DUE_PTR_W = $clog2(DUE_DEPTH) + 1;
-
-  logic [1:0] sync_expected;
-  logic [RECORD_PTR_W-1:0] record_count;
-  logic [RECORD_PTR_W-1:0] due_count;
-  logic [RECORD_PTR_W-1:0] stored_waiting;
-  logic [DUE_PTR_W-1:0] due_queue_count;
-  logic [TAG_W-1:0] head_tag;
-  logic held_header;
-  logic held_trailer;
-  logic held_track;
-
-  assign sync_expected = cycle_reg == CYCLE_W'(RESET_CYCLES) ? 2'b00 :
-      cycle_reg == CYCLE_W'(RESET_CYCLES + 1) ? 2'b01 : 2'b11;
-  assign record_count = u_dut.u_out.rec_wr_reg - u_dut.u_out.rec_rd_reg;
-  assign due_count = u_dut.u_out.rec_due_reg - u_dut.u_out.rec_rd_reg;
-  assign due_queue_count = u_dut.u_out.dueq_wr_reg - u_dut.u_out.dueq_rd_reg;
-  assign head_tag = u_dut.u_out.rec_tag_reg[u_dut.u_out.rec_rd_reg[RECORD_PTR_W-2:0]];
-  assign held_header = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_HEADER;
-  assign held_trailer = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_TRAILER;
-  assign held_track = u_dut.u_out.o_valid_reg && u_dut.u_out.o_user_reg == OBEAT_TRACK;
-
-  // Stored records still waiting in the due queue
-  always_comb begin
-    stored_waiting = '0;
-    for (int entry = 0; entry < DUE_DEPTH; entry++) begin
-      if (DUE_PTR_W'(entry) < due_queue_count &&
-          u_dut.u_out.dueq_stored_reg[(u_dut.u_out.dueq_rd_reg + DUE_PTR_W'(entry)) % DUE_DEPTH]) begin
-        stored_waiting = stored_waiting + 1'b1;
-      end
-    end
-  end
-
-  inv_reset_sync :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_dp_reset_sync.stage_reg == sync_expected &&
-      u_dut.u_reg_reset_sync.stage_reg == sync_expected);
-  inv_open_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_out.frame_open_reg == frame_open_reg);
-  inv_due_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      due_queue_count <= DUE_PTR_W'(DUE_DEPTH) &&
-      stored_waiting == u_dut.u_out.rec_wr_reg - u_dut.u_out.rec_due_reg);
-  inv_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_count <= RECORD_PTR_W'(RECORD_DEPTH) && due_count <= record_count);
-  inv_resume :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_out.state_reg != OUT_RESUME || (!u_dut.u_out.o_valid_reg && !frame_open_reg));
-  inv_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_out.state_reg != OUT_IDLE ||
-      (u_dut.u_out.o_valid_reg ? held_trailer && frame_open_reg &&
-       u_dut.u_out.o_data_reg[OTRL_TAG_LSB+:TAG_W] == frame_tag_reg : !frame_open_reg));
-  inv_track :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_out.state_reg != OUT_TRACK ||
-      (due_count != '0 && (held_header ?
-       !frame_open_reg && u_dut.u_out.o_data_reg[OHDR_TAG_LSB+:TAG_W] == head_tag :
-       frame_open_reg && frame_tag_reg == head_tag && (held_track || !u_dut.u_out.o_valid_reg))));
-  inv_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_out.state_reg == OUT_RESUME || u_dut.u_out.state_reg == OUT_IDLE ||
-      u_dut.u_out.state_reg == OUT_TRACK);
-
-  // TRACK COUNT INVARIANTS
-  // Every count that can reach a header is at most N_TRACK, from the event
-  // queue of mtf_track_sel to the output register.
-  localparam integer SELECT_DEPTH = 4;  // event queue of mtf_track_sel
-  localparam integer SELECT_PTR_W = $clog2(SELECT_DEPTH) + 1;
-
-  logic [SELECT_PTR_W-1:0] select_waiting;
-  logic [SELECT_PTR_W-1:0] select_open;
-  logic select_counts_ok;
-  logic record_counts_ok;
-
-  assign select_waiting = u_dut.u_track_sel.evq_wr_reg - u_dut.u_track_sel.evq_iss_reg;
-  assign select_open = u_dut.u_track_sel.evq_col_reg - u_dut.u_track_sel.evq_iss_reg;
-
-  always_comb begin
-    select_counts_ok = 1'b1;
-    for (int entry = 0; entry < SELECT_DEPTH; entry++) begin
-      if (SELECT_PTR_W'((entry - u_dut.u_track_sel.evq_iss_reg) % SELECT_DEPTH) < select_waiting &&
-          u_dut.u_track_sel.evq_done_reg[entry] &&
-          u_dut.u_track_sel.evq_n_tracks_reg[entry] > NCAND_W'(N_TRACK)) begin
-        select_counts_ok = 1'b0;
-      end
-    end
-    record_counts_ok = 1'b1;
-    for (int entry = 0; entry < RECORD_DEPTH; entry++) begin
-      if (RECORD_PTR_W'((entry - u_dut.u_out.rec_rd_reg) % RECORD_DEPTH) < record_count &&
-          u_dut.u_out.rec_sel_done_reg[entry] &&
-          u_dut.u_out.rec_n_tracks_reg[entry] > NCAND_W'(N_TRACK)) begin
-        record_counts_ok = 1'b0;
-      end
-    end
-  end
-
-  inv_select_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      select_waiting <= SELECT_PTR_W'(SELECT_DEPTH) && select_open <= select_waiting);
-  inv_select_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) select_counts_ok);
-  inv_select_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !u_dut.u_track_sel.m_sel_valid || u_dut.u_track_sel.m_sel_n_tracks <= NCAND_W'(N_TRACK));
-  inv_record_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) record_counts_ok);
-  inv_held_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !held_header ||
-      u_dut.u_out.o_data_reg[OHDR_NTRACKS_LSB+:NCAND_W] <= NCAND_W'(N_TRACK));
 
   // HEADERS ON THE GRID
   // With tready high since reset, a header leaves only in the cycle due for
@@ -355,7 +241,7 @@ module event_once_prop (
   logic [CYCLE_W-1:0] since_lock_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       ready_reg <= 1'b1;
       since_lock_reg <= '0;
     end else begin
@@ -367,11 +253,11 @@ module event_once_prop (
   end
 
   header_on_grid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(ready_reg && header_out) || (locked_reg && phase_reg == PHASE_W'(HEADER_PHASE) &&
                                      since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
   frame_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(ready_reg && frame_open_reg) || (track_out || trailer_out));
 
   // TRACKED EVENT
@@ -416,22 +302,490 @@ module event_once_prop (
     end
   end
 
+  // A header held under a long stall can carry the same tag as an event 16
+  // slots later, so the check starts at the tracked event's record.
   header_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && own_header) || age_reg >= due_reg);
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      !(track_reg && own_header && age_reg > due_reg - AGE_W'(RECORD_TO_HEADER)) ||
+      age_reg >= due_reg);
   header_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(track_reg && ready_reg && age_reg == due_reg) ||
       (own_header && m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] == event_id_reg &&
        m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W] == bunch_id_reg));
   tracks_follow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(track_reg && ready_reg && age_reg > due_reg &&
         age_reg <= due_reg + AGE_W'(tracks_reg)) || track_out);
   trailer_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(track_reg && ready_reg && age_reg == due_reg + AGE_W'(tracks_reg) + 1'b1) ||
       (trailer_out && trailer_tag == tag_reg &&
        m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == tracks_reg));
 
+  // CHAIN INVARIANTS
+  // The history registers of neighbouring contracts follow the same markers,
+  // so they are tied here to make the contract checks k-inductive.
+  localparam integer FMT_HIST = L_FMT;
+  localparam integer RAW_HIST = L_FMT + T_CLOSE - 1;  // link_rx history, raw start to close
+  localparam integer BUF_HIST = T_REPLAY + N_STUB;  // stub_buf history
+  localparam integer HT_HIST = T_CAND_READY;
+
+  logic raw_in_flight;  // a raw start not yet through stub_fmt
+
+  assign raw_in_flight = u_dut.u_link_rx_contract.start_hist_reg[FMT_HIST:1] != '0;
+
+  always_comb begin
+    if (dp_rst_n) begin
+      inv_fmt_in : assert (
+          u_dut.u_stub_fmt_contract.in_started_reg == u_dut.u_link_rx_contract.out_started_reg &&
+          u_dut.u_stub_fmt_contract.in_since_reg == u_dut.u_link_rx_contract.out_since_reg &&
+          u_dut.u_stub_fmt_contract.in_tag_reg == u_dut.u_link_rx_contract.out_tag_reg &&
+          u_dut.u_stub_fmt_contract.start_hist_reg ==
+          u_dut.u_link_rx_contract.start_hist_reg[FMT_HIST:1]);
+      inv_buf_in : assert (
+          u_dut.u_stub_buf_contract.in_started_reg == u_dut.u_stub_fmt_contract.out_started_reg &&
+          u_dut.u_stub_buf_contract.in_since_reg == u_dut.u_stub_fmt_contract.out_since_reg &&
+          u_dut.u_stub_buf_contract.in_tag_reg == u_dut.u_stub_fmt_contract.out_tag_reg &&
+          u_dut.u_stub_buf_contract.start_hist_reg[RAW_HIST-FMT_HIST:1] ==
+          u_dut.u_link_rx_contract.start_hist_reg[RAW_HIST:FMT_HIST+1]);
+      inv_ht_in : assert (
+          u_dut.u_ht_contract.in_started_reg == u_dut.u_stub_buf_contract.in_started_reg &&
+          u_dut.u_ht_contract.in_since_reg == u_dut.u_stub_buf_contract.in_since_reg &&
+          u_dut.u_ht_contract.in_tag_reg == u_dut.u_stub_buf_contract.in_tag_reg &&
+          u_dut.u_ht_contract.start_hist_reg == u_dut.u_stub_buf_contract.start_hist_reg[HT_HIST:1]);
+      inv_raw_tag : assert (u_dut.u_link_rx_contract.out_started_reg ?
+          u_dut.u_link_rx_contract.out_tag_reg ==
+          (u_dut.u_stub_fmt_contract.out_started_reg ? u_dut.u_stub_fmt_contract.out_tag_reg : '1) +
+          TAG_W'(raw_in_flight) :
+          !u_dut.u_stub_fmt_contract.out_started_reg && !raw_in_flight);
+      inv_raw_first : assert (!u_dut.u_link_rx_contract.out_started_reg ||
+                              u_dut.u_stub_fmt_contract.out_started_reg || raw_in_flight);
+      inv_raw_once : assert ((u_dut.u_link_rx_contract.start_hist_reg &
+                              (u_dut.u_link_rx_contract.start_hist_reg - 1'b1)) == '0);
+      inv_cand_seen : assert (
+          u_dut.u_stub_collect_contract.last_seen_reg == u_dut.u_ht_contract.out_started_reg &&
+          (!u_dut.u_stub_collect_contract.last_seen_reg ||
+           (u_dut.u_stub_collect_contract.last_tag_reg == u_dut.u_ht_contract.out_tag_reg &&
+            u_dut.u_stub_collect_contract.last_age_reg != '0)));
+      inv_cand_last : assert (
+          (u_dut.u_stub_collect_contract.last_seen_reg &&
+           u_dut.u_stub_collect_contract.last_age_reg == 8'd1) ==
+          u_dut.u_stub_buf_contract.start_hist_reg[T_CAND_READY+1]);
+      inv_cand_tag : assert (!u_dut.u_stub_buf_contract.start_hist_reg[T_CAND_READY+1] ||
+          u_dut.u_stub_collect_contract.last_tag_reg ==
+          u_dut.u_stub_buf_contract.tag_hist_reg[T_CAND_READY+1]);
+    end
+  end
+
+  for (genvar age = 1; age <= RAW_HIST; age++) begin : g_raw_age
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_raw_since : assert (!u_dut.u_link_rx_contract.start_hist_reg[age] ||
+            (u_dut.u_link_rx_contract.out_started_reg &&
+             u_dut.u_link_rx_contract.out_since_reg <= 8'(age)));
+      end
+    end
+  end
+
+  for (genvar age = 1; age <= BUF_HIST; age++) begin : g_buf_age
+    localparam integer LAST = age + EVENT_PERIOD - 1 < BUF_HIST ? age + EVENT_PERIOD - 1 : BUF_HIST;
+
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_buf_since : assert (!u_dut.u_stub_buf_contract.start_hist_reg[age] ||
+            (u_dut.u_stub_buf_contract.in_started_reg &&
+             u_dut.u_stub_buf_contract.in_since_reg <= 8'(age)));
+        if (age < BUF_HIST) begin
+          inv_buf_apart : assert (!u_dut.u_stub_buf_contract.start_hist_reg[age] ||
+              u_dut.u_stub_buf_contract.start_hist_reg[LAST:age+1] == '0);
+        end
+        if (age <= HT_HIST) begin
+          inv_ht_tag : assert (!u_dut.u_stub_buf_contract.start_hist_reg[age] ||
+              u_dut.u_ht_contract.tag_hist_reg[age] == u_dut.u_stub_buf_contract.tag_hist_reg[age]);
+        end
+      end
+    end
+  end
+
+  for (genvar since = 1; since < EVENT_PERIOD; since++) begin : g_cand_since
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_cand_apart : assert (!(u_dut.u_stub_collect_contract.last_seen_reg &&
+            u_dut.u_stub_collect_contract.last_age_reg == 8'(since)) ||
+            u_dut.u_ht_contract.start_hist_reg[HT_HIST:EVENT_PERIOD+1+since] == '0);
+      end
+    end
+  end
+
+  // GRID INVARIANTS
+  // Every slot releases an event, so the history of every contract is a
+  // function of the grid. FIRST_<marker> is the number of cycles from the
+  // lock to the first cycle after the first such marker.
+  localparam integer FIRST_RAW = SLOT_START + L_IN - L_FMT + 1;
+  localparam integer FIRST_FS = FIRST_RAW + L_FMT;
+  localparam integer FIRST_REC = FIRST_FS + T_RECORD;
+  localparam integer FIRST_CAND = FIRST_FS + T_CAND_READY;
+  localparam integer FIRST_CEV = FIRST_FS + T_LIST_DONE - 1;
+  localparam integer FIRST_JEV = FIRST_FS + T_JEV;
+  localparam integer FIRST_KEV = FIRST_FS + T_FIT_DEADLINE;
+  localparam integer OUT_DEPTH = (RECORD_TO_HEADER + EVENT_PERIOD - 1) / EVENT_PERIOD;
+  localparam integer SEL_DEPTH = (T_SEL_DONE - T_FIT_DEADLINE + EVENT_PERIOD - 1) / EVENT_PERIOD;
+
+  function automatic logic grid_seen(input logic [CYCLE_W-1:0] since, input integer first,
+                                     input integer entry);
+    return since >= CYCLE_W'(first + EVENT_PERIOD * entry);
+  endfunction
+
+  function automatic logic [8:0] grid_age(input logic [PHASE_W-1:0] now, input integer first,
+                                          input integer entry);
+    integer offset;
+    offset = first % EVENT_PERIOD;
+    return 9'(now >= PHASE_W'(offset) ? int'(now) - offset + 1 : int'(now) - offset + 1 + EVENT_PERIOD)
+        + 9'(EVENT_PERIOD * entry);
+  endfunction
+
+  function automatic logic [TAG_W-1:0] grid_tag(input logic [PHASE_W-1:0] now,
+                                                input logic [TAG_W-1:0] slot, input integer first,
+                                                input integer entry);
+    integer offset;
+    offset = first % EVENT_PERIOD;
+    return slot - TAG_W'(first / EVENT_PERIOD) - TAG_W'(now >= PHASE_W'(offset) ? 0 : 1) -
+        TAG_W'(entry);
+  endfunction
+
+  logic [CYCLE_W-1:0] since;
+  logic grid_held;
+
+  assign since = locked_reg ? since_lock_reg : '0;
+  assign grid_held = u_dut.u_link_rx_contract.grid_ok_reg;
+
+  always_comb begin
+    if (dp_rst_n) begin
+      inv_grid_model : assert (grid_held &&
+          u_dut.u_link_rx_contract.locked_reg == locked_reg &&
+          u_dut.u_link_rx_contract.phase_reg == phase_reg &&
+          u_dut.u_link_rx_contract.slot_reg == slot_reg &&
+          u_dut.u_link_rx_contract.seen_reg == seen_reg);
+      inv_grid_since : assert (phase_reg < PHASE_W'(EVENT_PERIOD) && (locked_reg ?
+          (since_lock_reg == '1 || (since_lock_reg % EVENT_PERIOD == CYCLE_W'(phase_reg) &&
+                                    TAG_W'(since_lock_reg / EVENT_PERIOD) == slot_reg)) &&
+          (cycle_reg == '1 || int'(cycle_reg) >= LANE_START + int'(since_lock_reg)) &&
+          since_lock_reg != '0 :
+          since_lock_reg == '0 && slot_reg == '0 && phase_reg == '0 && seen_reg == '0));
+      inv_grid_raw : assert (
+          u_dut.u_link_rx_contract.out_started_reg == grid_seen(since, FIRST_RAW, 0) &&
+          (!grid_seen(since, FIRST_RAW, 0) ||
+           (8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(grid_age(phase_reg, FIRST_RAW, 0)) &&
+            u_dut.u_link_rx_contract.out_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_RAW, 0))));
+      inv_grid_rec : assert (
+          u_dut.u_stub_buf_contract.rec_started_reg == grid_seen(since, FIRST_REC, 0) &&
+          (!grid_seen(since, FIRST_REC, 0) ||
+           u_dut.u_stub_buf_contract.rec_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_REC, 0)));
+      inv_grid_cand : assert (
+          u_dut.u_stub_collect_contract.last_seen_reg == grid_seen(since, FIRST_CAND, 0) &&
+          u_dut.u_stub_collect_contract.early_seen_reg == grid_seen(since, FIRST_CAND, 1) &&
+          (!grid_seen(since, FIRST_CAND, 0) ||
+           (9'(u_dut.u_stub_collect_contract.last_age_reg) == grid_age(phase_reg, FIRST_CAND, 0) &&
+            u_dut.u_stub_collect_contract.last_tag_reg ==
+            grid_tag(phase_reg, slot_reg, FIRST_CAND, 0) &&
+            u_dut.u_stub_collect_contract.last_count_reg <= NCAND_W'(N_CAND))) &&
+          (!grid_seen(since, FIRST_CAND, 1) ||
+           (9'(u_dut.u_stub_collect_contract.early_age_reg) == grid_age(phase_reg, FIRST_CAND, 1) &&
+            u_dut.u_stub_collect_contract.early_tag_reg ==
+            grid_tag(phase_reg, slot_reg, FIRST_CAND, 1) &&
+            u_dut.u_stub_collect_contract.early_count_reg <= NCAND_W'(N_CAND))));
+      inv_grid_cev : assert (
+          u_dut.u_rz_filter_contract.last_seen_reg == grid_seen(since, FIRST_CEV, 0) &&
+          (!grid_seen(since, FIRST_CEV, 0) ||
+           (9'(u_dut.u_rz_filter_contract.last_age_reg) == grid_age(phase_reg, FIRST_CEV, 0) &&
+            u_dut.u_rz_filter_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_CEV, 0) &&
+            u_dut.u_rz_filter_contract.last_count ==
+            (u_dut.u_stub_collect_contract.last_age_reg == 8'(EVENT_PERIOD) ?
+             u_dut.u_stub_collect_contract.last_count_reg :
+             u_dut.u_stub_collect_contract.early_count_reg))));
+      inv_grid_jev : assert (
+          u_dut.u_kf_contract.last_seen_reg == grid_seen(since, FIRST_JEV, 0) &&
+          u_dut.u_kf_contract.early_seen_reg == grid_seen(since, FIRST_JEV, 1) &&
+          (!grid_seen(since, FIRST_JEV, 0) ||
+           (9'(u_dut.u_kf_contract.last_age_reg) == grid_age(phase_reg, FIRST_JEV, 0) &&
+            u_dut.u_kf_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 0) &&
+            u_dut.u_kf_contract.last_jobs_reg <= 7'(N_FIT) &&
+            u_dut.u_kf_contract.last_jobs_reg <= 7'(N_COMB) *
+            7'(u_dut.u_kf_contract.last_age_reg - 1'b1))) &&
+          (!grid_seen(since, FIRST_JEV, 1) ||
+           (9'(u_dut.u_kf_contract.early_age_reg) == grid_age(phase_reg, FIRST_JEV, 1) &&
+            u_dut.u_kf_contract.early_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 1) &&
+            u_dut.u_kf_contract.early_jobs_reg <= 7'(N_FIT))));
+      inv_grid_flags : assert (!(u_dut.u_rz_filter_contract.last_seen_reg &&
+          u_dut.u_rz_filter_contract.last_age_reg > 8'(T_JEV - T_LIST_DONE + 1)) ||
+          u_dut.u_kf_contract.last_flags_reg == u_dut.u_rz_filter_contract.last_flags_reg);
+    end
+  end
+
+  for (genvar age = 1; age <= BUF_HIST; age++) begin : g_grid_hist
+    always_comb begin
+      if (dp_rst_n) begin
+        if (age <= RAW_HIST) begin
+          inv_grid_raw_hist : assert (u_dut.u_link_rx_contract.start_hist_reg[age] ==
+              (since >= CYCLE_W'(FIRST_RAW - 1 + age) &&
+               phase_reg == PHASE_W'((FIRST_RAW - 1 + age) % EVENT_PERIOD)));
+        end
+        inv_grid_fs_hist : assert (u_dut.u_stub_buf_contract.start_hist_reg[age] ==
+            (since >= CYCLE_W'(FIRST_FS - 1 + age) &&
+             phase_reg == PHASE_W'((FIRST_FS - 1 + age) % EVENT_PERIOD)));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < SEL_DEPTH; entry++) begin : g_grid_kev
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_grid_kev : assert (
+            u_dut.u_track_sel_contract.seen_reg[entry] == grid_seen(since, FIRST_KEV, entry) &&
+            (!grid_seen(since, FIRST_KEV, entry) ||
+             (9'(u_dut.u_track_sel_contract.age_reg[entry]) ==
+              grid_age(phase_reg, FIRST_KEV, entry) &&
+              u_dut.u_track_sel_contract.tag_reg[entry] ==
+              grid_tag(phase_reg, slot_reg, FIRST_KEV, entry) &&
+              u_dut.u_track_sel_contract.nfit_reg[entry] <= NFIT_W'(N_FIT))));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_grid_rec
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_grid_rec : assert (
+            u_dut.u_out_contract.seen_reg[entry] == grid_seen(since, FIRST_REC, entry) &&
+            (!grid_seen(since, FIRST_REC, entry) ||
+             (u_dut.u_out_contract.age_reg[entry] == grid_age(phase_reg, FIRST_REC, entry) &&
+              u_dut.u_out_contract.tag_reg[entry] ==
+              grid_tag(phase_reg, slot_reg, FIRST_REC, entry))));
+        // the tracked event's record and IDs
+        inv_tracked_rec : assert (!(track_reg && age_reg != '1 &&
+            u_dut.u_out_contract.seen_reg[entry] &&
+            age_reg == u_dut.u_out_contract.age_reg[entry] + due_reg -
+            AGE_W'(RECORD_TO_HEADER)) ||
+            (u_dut.u_out_contract.tag_reg[entry] == tag_reg &&
+             u_dut.u_out_contract.event_id_reg[entry] == event_id_reg &&
+             u_dut.u_out_contract.bunch_id_reg[entry] == bunch_id_reg));
+      end
+    end
+  end
+
+  // TRACKED EVENT INVARIANTS
+  // The tracked slot's centre lies at_centre cycles back.
+  logic signed [AGE_W+1:0] at_centre;
+  logic [AGE_W-1:0] at_close;
+
+  assign at_centre = $signed({2'b00, age_reg}) + (AGE_W + 2)'(HEADER_DELAY) -
+      $signed({2'b00, due_reg});
+  assign at_close = due_reg - AGE_W'(HEADER_DELAY - (FIRST_RAW - 1) - L_FMT - T_CLOSE + 1);
+
+  always_comb begin
+    if (dp_rst_n) begin
+      inv_tracked_due : assert (!track_reg || (tracked_reg && age_reg != '0 &&
+          due_reg <= AGE_W'(HEADER_DELAY + SKEW_MAX) && due_reg >= AGE_W'(HEADER_DELAY - SKEW_MAX) &&
+          (!(ready_reg && age_reg > due_reg) || tracks_reg <= NTRACKS_W'(N_TRACK))));
+      inv_tracked_grid : assert (!(track_reg && age_reg != '1) || (locked_reg &&
+          since_lock_reg >= CYCLE_W'(age_reg) &&
+          (at_centre >= 0 ?
+           int'(phase_reg) == int'(at_centre) % EVENT_PERIOD &&
+           tag_reg == slot_reg - TAG_W'(int'(at_centre) / EVENT_PERIOD) :
+           int'(phase_reg) == int'(at_centre) + EVENT_PERIOD && tag_reg == slot_reg + 1'b1)));
+      inv_tracked_seen : assert (!(track_reg && age_reg != '1 && at_centre < WIN_OPEN) ||
+                                 seen_reg[0]);
+      inv_tracked_lane0 : assert (!(track_reg && age_reg <= at_close) ||
+          u_dut.u_link_rx_contract.lane0_id_reg[tag_reg[0]] == {bunch_id_reg, event_id_reg});
+      inv_tracked_close : assert (!(track_reg && age_reg > at_close &&
+          age_reg <= at_close + AGE_W'(EVENT_PERIOD)) ||
+          (u_dut.u_stub_buf_contract.close_event_reg == event_id_reg &&
+           u_dut.u_stub_buf_contract.close_bunch_reg == bunch_id_reg));
+    end
+  end
+
+  // OUTPUT FRAME INVARIANTS
+  // The frame seen here against the frame tracker of the mtf_out contract.
+  always_comb begin
+    if (dp_rst_n) begin
+      inv_frame : assert (frame_open_reg == u_dut.u_out_contract.frame_open_reg &&
+          first_header_reg == u_dut.u_out_contract.first_header_reg &&
+          ready_reg == u_dut.u_out_contract.ready_reg &&
+          (first_header_reg || (frame_tag_reg == u_dut.u_out_contract.frame_tag_reg &&
+                                NCAND_W'(beats_reg) == u_dut.u_out_contract.beats_reg)) &&
+          (!frame_open_reg || (!first_header_reg && !u_dut.u_out_contract.after_reset_reg)));
+      inv_tracked_frame : assert (!(track_reg && ready_reg && age_reg > due_reg &&
+          age_reg <= due_reg + AGE_W'(tracks_reg) + 1'b1) ||
+          (frame_open_reg && frame_tag_reg == tag_reg &&
+           u_dut.u_out_contract.frame_tracks_reg == NCAND_W'(tracks_reg) &&
+           AGE_W'(beats_reg) == age_reg - due_reg - 1'b1));
+    end
+  end
+
 endmodule
+
+// UNIT CONTRACTS
+// Every unit on the event path is a black box whose outputs are free. Its
+// contract assumes its output guarantees and asserts its input assumptions,
+// which its neighbours' guarantees must imply.
+bind mtf_top mtf_link_rx_contract #(
+    .UNIT_PROOF(0)
+) u_link_rx_contract (
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .cfg_en        (cfg_en),
+    .cfg_relock    (cfg_relock),
+    .m_raw_valid   (raw_valid),
+    .m_raw_start   (raw_start),
+    .m_raw_tag     (raw_tag),
+    .close_valid   (close_valid),
+    .close_tag     (close_tag),
+    .close_event_id(close_event_id),
+    .close_bunch_id(close_bunch_id)
+);
+
+bind mtf_top mtf_stub_fmt_contract #(
+    .UNIT_PROOF(0)
+) u_stub_fmt_contract (
+    .clk        (clk),
+    .rst_n      (dp_rst_n),
+    .s_raw_valid(raw_valid),
+    .s_raw_start(raw_start),
+    .s_raw_tag  (raw_tag),
+    .m_fs_valid (fs_valid),
+    .m_fs_start (fs_start),
+    .m_fs_tag   (fs_tag)
+);
+
+bind mtf_top mtf_stub_buf_contract #(
+    .UNIT_PROOF(0)
+) u_stub_buf_contract (
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .s_fs_valid    (fs_valid),
+    .s_fs_start    (fs_start),
+    .s_fs_tag      (fs_tag),
+    .close_valid   (close_valid),
+    .close_tag     (close_tag),
+    .close_event_id(close_event_id),
+    .close_bunch_id(close_bunch_id),
+    .m_good_valid  (good_valid),
+    .m_good_tag    (good_tag),
+    .m_rec_valid   (rec_valid),
+    .m_rec_tag     (rec_tag),
+    .m_rec_event_id(rec_event_id),
+    .m_rec_bunch_id(rec_bunch_id),
+    .m_rp_valid    (rp_valid),
+    .m_rp_slot     (rp_slot),
+    .m_rp_start    (rp_start),
+    .m_rp_tag      (rp_tag)
+);
+
+bind mtf_top mtf_ht_contract #(
+    .UNIT_PROOF(0)
+) u_ht_contract (
+    .clk         (clk),
+    .rst_n       (dp_rst_n),
+    .s_fs_valid  (fs_valid),
+    .s_fs_start  (fs_start),
+    .s_fs_tag    (fs_tag),
+    .s_good_valid(good_valid),
+    .s_good_tag  (good_tag),
+    .m_cand_valid(cand_valid),
+    .m_cand_tag  (cand_tag),
+    .m_cand_count(cand_count),
+    .m_cand_ovf  (cand_ovf)
+);
+
+bind mtf_top mtf_stub_collect_contract #(
+    .UNIT_PROOF(0)
+) u_stub_collect_contract (
+    .clk         (clk),
+    .rst_n       (dp_rst_n),
+    .s_cand_valid(cand_valid),
+    .s_cand_tag  (cand_tag),
+    .s_cand_count(cand_count),
+    .s_cand_ovf  (cand_ovf),
+    .s_rp_start  (rp_start),
+    .s_rp_tag    (rp_tag),
+    .m_cl_valid  (cl_valid),
+    .m_cl_tag    (cl_tag),
+    .m_cl_rank   (cl_rank),
+    .m_cev_valid (cev_valid),
+    .m_cev_tag   (cev_tag),
+    .m_cev_flags (cev_flags)
+);
+
+bind mtf_top mtf_rz_filter_contract #(
+    .UNIT_PROOF(0)
+) u_rz_filter_contract (
+    .clk        (clk),
+    .rst_n      (dp_rst_n),
+    .s_cl_valid (cl_valid),
+    .s_cl_tag   (cl_tag),
+    .s_cl_rank  (cl_rank),
+    .s_cev_valid(cev_valid),
+    .s_cev_tag  (cev_tag),
+    .s_cev_flags(cev_flags),
+    .m_job_valid(job_valid),
+    .m_job_data (job_data),
+    .m_job_tag  (job_tag),
+    .m_jev_valid(jev_valid),
+    .m_jev_tag  (jev_tag),
+    .m_jev_flags(jev_flags)
+);
+
+bind mtf_top mtf_kf_contract #(
+    .UNIT_PROOF(0)
+) u_kf_contract (
+    .clk        (clk),
+    .rst_n      (dp_rst_n),
+    .s_job_valid(job_valid),
+    .s_job_tag  (job_tag),
+    .s_jev_valid(jev_valid),
+    .s_jev_tag  (jev_tag),
+    .s_jev_flags(jev_flags),
+    .m_kev_valid(kev_valid),
+    .m_kev_tag  (kev_tag),
+    .m_kev_flags(kev_flags),
+    .m_kev_nfit (kev_nfit)
+);
+
+bind mtf_top mtf_track_sel_contract #(
+    .UNIT_PROOF(0)
+) u_track_sel_contract (
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .s_kev_valid   (kev_valid),
+    .s_kev_tag     (kev_tag),
+    .s_kev_flags   (kev_flags),
+    .s_kev_nfit    (kev_nfit),
+    .m_sel_valid   (sel_valid),
+    .m_sel_tag     (sel_tag),
+    .m_sel_n_tracks(sel_n_tracks),
+    .m_sel_flags   (sel_flags)
+);
+
+bind mtf_top mtf_out_contract #(
+    .UNIT_PROOF(0)
+) u_out_contract (
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .frame_rst_n   (frame_rst_n),
+    .s_rec_valid   (rec_valid),
+    .s_rec_tag     (rec_tag),
+    .s_rec_event_id(rec_event_id),
+    .s_rec_bunch_id(rec_bunch_id),
+    .s_sel_valid   (sel_valid),
+    .s_sel_tag     (sel_tag),
+    .s_sel_n_tracks(sel_n_tracks),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tuser  (m_axis_tuser),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready)
+);
