@@ -15,3 +15,9 @@ dv/checkers/mtf_ram_1r1w_chk.sv
 dv/checkers/mtf_formal_props.sv
 dv/checkers/mtf_cover_chk.sv
 dv/checkers/mtf_link_cover_chk.sv
+formal/contract_mtf_stub_collect.sv
+formal/contract_mtf_rz_filter.sv
+formal/contract_mtf_kf.sv
+formal/contract_mtf_track_sel.sv
+formal/contract_mtf_out.sv
+dv/checkers/mtf_event_back_chk.sv
