@@ -1222,6 +1222,146 @@ assertions, so no task adds an assumption.
      - Not started in ``make`` before the time-out. Run alone, no failure
        in steps 0 to 292, step 293 not finished in 5 minutes
 
+Event-marker contracts
+~~~~~~~~~~~~~~~~~~~~~~
+
+The units from ``mtf_stub_collect`` to ``mtf_out`` each have a contract on
+their event markers, ``formal/contract_<unit>.sv``. A contract reads only the
+unit's clock, reset and marker ports. It keeps the ages, tags and fields of
+the last input markers in its own registers and states every property as
+one clocked expression on them. With ``UNIT_PROOF = 1`` the properties of
+the inputs are assumptions and those of the outputs are assertions, and
+``formal/contract_<unit>.sby`` proves the unit alone against it in the small
+configuration. With ``UNIT_PROOF = 0`` the roles swap, so the top-level proof
+can replace the unit by its contract. The unit harness is a small module in
+the ``.sby`` file. It resets the unit in the first cycle and leaves the reset
+free afterwards, so every guarantee also holds after a reset in mid-event.
+
+Every marker output of these units is a flop (``cev_valid_reg``,
+``cl_valid_reg``, the marker and job registers of ``mtf_rz_filter``,
+``kev_valid_reg``, the ``m_sel_*`` registers and the output register of
+``mtf_out``), so a guarantee at cycle ``t`` depends only on inputs before
+``t`` and the composition is sound for these safety properties. The one
+combinational path is ``tvalid`` of ``mtf_out``, which is gated by the
+unit's own reset input.
+
+Every contract assumes input markers at least ``EVENT_PERIOD`` cycles apart,
+with tags counted up from 0 after reset. The offsets below count from the
+input marker of the unit. Age 1 is the cycle after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 34 22
+
+   * - Unit
+     - Further input assumptions
+     - Output guarantees
+     - Engine, mode, depth
+   * - ``mtf_stub_collect``
+     - Candidate count at most ``N_CAND``, overflow only with a full set.
+       ``rp_start`` exactly at age 1 of the candidate set, with its tag.
+     - ``cev_valid`` exactly at age 35 (``S_F + 107``), with the set's tag,
+       count and overflow and ``FIT_DROP`` clear. ``cl_valid`` exactly at
+       ages 36 to ``35 + count``, with the tag and rank ``age - 36``.
+     - abc pdr, prove
+   * - ``mtf_rz_filter``
+     - Count at most ``N_CAND``. ``cl_valid`` exactly at ages 1 to the count
+       of the marker, with its tag and rank ``age - 1``.
+     - ``jev_valid`` exactly at age 11 (``S_F + 118``) with the marker's tag
+       and flags. Jobs only at ages 12 to ``11 + count``, with the tag and
+       fit ID ``{age - 12, combination}``.
+     - abc pdr, prove
+   * - ``mtf_kf``
+     - Count at most ``N_CAND``. Jobs only at ages 1 to the count, with the
+       marker's tag.
+     - ``kev_valid`` exactly at age 37 (``S_F + 155``) with the tag and the
+       flags, ``FIT_DROP`` aside. ``kev_nfit`` at most the number of jobs
+       of the event.
+     - smtbmc yices, prove, k-induction depth 4 (tasks ``marker`` and
+       ``fits``)
+   * - ``mtf_track_sel``
+     - ``kev_nfit`` at most ``N_FIT``. The fitted tracks are free.
+     - ``sel_valid`` exactly at age 107 (``S_F + 262``) with the marker's
+       tag and flags, and a track count of at most ``N_TRACK`` and at most
+       ``kev_nfit``.
+     - smtbmc yices, prove, k-induction depth 4
+   * - ``mtf_out``
+     - The selection result of every record exactly at age 224
+       (``S_F + 262``) with its tag and at most ``N_TRACK`` tracks. The
+       frame reset comes only with the datapath reset.
+     - Task ``frame``: tracks and trailers only inside a frame, ``tlast`` on
+       trailers only, the trailer counting the tracks sent, and an abort
+       trailer only as the first beat after a reset. Task ``order``: headers
+       in tag order (the previous tag plus one plus ``DROPPED``, 0 first
+       after reset, unless ``DROPPED`` is saturated at 255), at most
+       ``N_TRACK`` tracks, no header inside a frame, and the trailer with
+       the frame's tag. Task ``timing``, while ``tready`` has been high since
+       reset: a header only at age 228 of some record (``S_F + 266``, that is
+       ``S + D_OUT``), and at that age the record's header with its tag and
+       event and bunch IDs, no header before its record's age 228, no gap in
+       a frame, and the trailer counting every track of the header.
+     - ``frame``: abc pdr after ``scorr`` and ``dc2``, prove. ``order``:
+       abc bmc3, bmc, depth 240, any ``tready`` and free reset. ``timing``:
+       abc bmc3, bmc, depth 272, one reset and ``tready`` high
+
+The cuts remove what no marker depends on. ``mtf_stub_collect`` has its
+candidate records, matches, lists and stream cut, ``mtf_rz_filter`` its seed
+choice (``chosen``) and the ``mtf_rz_seed`` blocks, ``mtf_kf`` the pending
+job words, ``mtf_kf_update`` and ``mtf_kf_recip``, and ``mtf_track_sel`` the
+duplicate and order comparisons of ``mtf_track_sel_cmp``. Everything else
+outside the cone of the properties is deleted. A cut net is free in every
+cycle, so the proofs cover every value the datapath can produce. The list
+stubs, job words, fitted tracks, track order and the header fields other
+than tag, IDs, count and ``DROPPED`` are therefore not checked here.
+
+The ``mtf_kf`` and ``mtf_track_sel`` proofs carry ``inv_`` invariants in
+their harness, in the style of `Induction invariants`_. For ``mtf_kf`` they
+give the open event at the head of the event queue with its delay, tag and
+flags, and the pending jobs as its own, with started plus waiting jobs at
+most the jobs that arrived. For ``mtf_track_sel`` they give every marker of
+the last 106 cycles as an entry of the event queue with its timer, the
+collected entries as done or in the rank stage, the uncollected ones with a
+timer of at least ``FORCE_AT``, and the track counts. The ``mtf_kf``
+contract does not cover the fitted tracks, which ``kf_retire`` proves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Proof
+     - Result
+     - Run time of ``make formal/<proof>``
+   * - ``contract_mtf_stub_collect``
+     - PASS
+     - 1.0 min
+   * - ``contract_mtf_rz_filter``
+     - PASS
+     - 0.5 min
+   * - ``contract_mtf_kf``
+     - PASS (both tasks)
+     - 0.3 min
+   * - ``contract_mtf_track_sel``
+     - PASS
+     - 0.4 min
+   * - ``contract_mtf_out``
+     - ``frame`` PASS, ``order`` OUT_ORDER, ``timing`` OUT_TIMING
+     - OUT_TIME
+
+Only the ``frame`` task of ``mtf_out`` holds for every reachable state. Its
+``order`` and ``timing`` tasks are bounded and reach the first two frames at
+most, so ``out_frames`` stays. ``abc pdr`` did not decide the four ``order``
+properties in 13 minutes, and a k-induction with invariants that tie the due
+queue, the record FIFO and the frame state to the record history did not
+finish its first induction step in 9 minutes.
+
+A deliberate test bug in a copy of the RTL showed that each proof can fail:
+the collector marker one cycle late (``cev_on_time`` fails at step 37), the
+combination bit of the rz_filter fit ID inverted (``job_fields`` fails at
+step 14), the ``mtf_kf`` close delay one cycle short and the
+``mtf_track_sel`` timer one cycle short (an ``inv_`` invariant fails at step
+3 in a 45-step and a 112-step ``bmc`` of a copy of the proof). These copies
+are not part of ``make formal``.
+
 Depths
 ~~~~~~
 
@@ -1505,6 +1645,12 @@ Known failures and limits
     queue, and the selection results of ``mtf_track_sel`` to the head
     record, so that every frame ends before the next one is due. They were
     not written.
+- ``header_in_order`` of ``event_once`` and ``out_frames`` does not hold
+  for every reachable state. ``DROPPED`` saturates at 255, so after 256 or
+  more events dropped in a row (``tready`` held low for that many slots) the
+  next header's tag is not the previous tag plus one plus ``DROPPED``. The
+  bounded runs never reach such a run of drops. The ``mtf_out`` contract
+  states the property with this exception.
 - ``event_once`` resets only at power-up and keeps the slot timer locked
   (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
   header).

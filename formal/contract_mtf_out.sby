@@ -1,16 +1,35 @@
+[tasks]
+frame
+order
+timing
+
 [options]
-mode prove
+frame: mode prove
+order: mode bmc
+order: depth 240
+timing: mode bmc
+timing: depth 272
 
 [engines]
-abc pdr
+frame: abc scorr; dc2; pdr
+order: abc bmc3
+timing: abc bmc3
 
 [script]
-read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
+frame: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
+order: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
+timing: read_slang -DMTF_SMALL -DREADY_HIGH --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
 hierarchy -top contract_mtf_out_unit
 proc
 async2sync
 flatten
 opt_clean
+
+# Assertions of the task
+frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last
+order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches
+timing: select -set keep n:*header_after_due n:*header_on_grid n:*header_on_time n:*frame_no_gap n:*trailer_complete
+delete t:$assert @keep %d
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean
@@ -82,7 +101,9 @@ module contract_mtf_out_unit (
   logic stat_track_sent;
 
   // Both resets in the first cycle, free afterwards. The frame reset comes
-  // only with the datapath reset, as in mtf_top.
+  // only with the datapath reset, as in mtf_top. The bounded task resets
+  // once and holds tready high, since its properties hold only while tready
+  // has been high since reset.
   logic init_reg = 1'b1;
 
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -90,6 +111,9 @@ module contract_mtf_out_unit (
   always_comb begin
     if (init_reg) assume (!rst_n && !frame_rst_n);
     if (!frame_rst_n) assume (!rst_n);
+`ifdef READY_HIGH
+    if (!init_reg) assume (rst_n && frame_rst_n && m_axis_tready);
+`endif
   end
 
   mtf_out u_dut (.*);

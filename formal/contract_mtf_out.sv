@@ -175,7 +175,8 @@ module mtf_out_contract #(
   logic header_due;
   logic due_header_ok;
 
-  assign header_order = !header_out || header_tag ==
+  // DROPPED saturates at 255, and a longer run of drops leaves the tag gap open
+  assign header_order = !header_out || header_dropped == '1 || header_tag ==
       (first_header_reg ? TAG_W'(0) : frame_tag_reg + 1'b1) + TAG_W'(header_dropped);
 
   always_comb begin
