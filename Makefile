@@ -422,8 +422,10 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
-# Known issue, listed in README.md: event_once is not decided.
+# Known issues, listed in README.md. The close IDs of mtf_link_rx are not
+# decided, and event_once rests on them for the IDs of every header.
 KNOWN_FAIL += formal/event_once
+KNOWN_FAIL += formal/contract_mtf_link_rx_ids
 
 .PHONY: formal formal-none
 formal: $(or $(addprefix formal/,$(FORMAL_PROOFS)),formal-none)

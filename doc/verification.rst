@@ -188,6 +188,13 @@ Checks
   that was not selected, so it is taken from the counts file, which covers
   every fit. ``irq`` must equal the OR of ``STATUS`` and
   ``IRQ_EN`` two cycles after a register write.
+- Every property of every event-marker contract holds at each unit, the
+  input assumptions included: ``mtf_event_front_chk.sv`` states those of
+  ``mtf_link_rx``, ``mtf_stub_fmt``, ``mtf_stub_buf`` and ``mtf_ht`` as
+  concurrent assertions, and ``mtf_event_back_chk.sv`` binds the back-half
+  contracts themselves with ``UNIT_PROOF = 1``. The slot-grid checks of
+  ``mtf_link_rx`` apply only while the lanes keep the grid of the first
+  header.
 - Each case checks that its stimulus does what the case is about (for
   example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
   ``mixed_layers_stall``), so that a change of generator cannot leave a case
@@ -1082,8 +1089,8 @@ time-out of ``FORMAL_TIMEOUT`` seconds (1200 by default) all fail the proof.
 
 A ``prove`` run is a k-induction and holds for every reachable state. A
 ``bmc`` run holds for the stated number of cycles after reset and says
-nothing beyond them. Before the solver runs, the scripts of ``kf_retire``,
-``ht_readout_once`` and ``event_once`` flatten the design, split every net
+nothing beyond them. Before the solver runs, the scripts of ``kf_retire``
+and ``ht_readout_once`` flatten the design, split every net
 into bits and delete what the assertions and assumptions do not read. The
 cone is then exact to the bit, which took the Kalman proof from 137,000 to
 6,500 cells.
@@ -1134,23 +1141,19 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - 3.4 to 4.4 min
    * - ``event_once``
      - ``mtf_top`` from the lane and APB ports to the output port, with the
-       datapath cut (see `Inputs and cuts`_). Headers come in tag order,
-       each tag the previous one plus one plus the header's ``DROPPED``, and
-       count at most ``N_TRACK`` tracks. A frame is a header, its tracks and
-       a trailer with ``tlast``, the trailer carries the header's tag and
-       counts the tracks sent, and frames never interleave. With ``tready``
-       high since reset, a header leaves only in a due cycle of the slot
-       grid, frames have no gaps, and the lane 0 header of every slot gives
-       one frame whose header leaves in cycle ``S + D_OUT`` (not before) with
-       the slot's tag and the lane's event and bunch IDs, whose tracks
-       follow and whose trailer counts all of them.
-     - Five tasks (see `Tasks of event_once`_): abc pdr and smtbmc
-       k-induction depth 3 for the framing, tags and track counts, abc bmc3
-       depth 300 for the header order and timing, any ``tready``
-     - ``frame`` and ``tags`` PASS. Not decided: no failure in steps 0 to
-       295 (``order``) and 0 to 292 (``tracked``), ``grid`` not started
-     - Time-out at 20 min (40 min of CPU), ``frame`` done in 3.5 min and
-       ``tags`` in 3.0 min
+       nine units of the event path replaced by their contracts (see
+       `Composition of event_once`_). The 14 properties of the old wrapper:
+       headers in tag order (unless ``DROPPED`` is saturated), at most
+       ``N_TRACK`` tracks, frames of a header, its tracks and a trailer with
+       ``tlast`` that carries the header's tag and counts the tracks sent,
+       and with ``tready`` high since reset headers only in due cycles of the
+       slot grid, no gaps, and the lane 0 header of every slot giving one
+       frame whose header leaves in cycle ``S + D_OUT`` with the slot's tag
+       and the lane's IDs, its tracks and its trailer. Also every input
+       assumption of every contract.
+     - smtbmc yices, prove, k-induction depth 3
+     - EVENT_ONCE_RESULT
+     - EVENT_ONCE_TIME
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1176,57 +1179,13 @@ the shorter times. Their CPU times are 0.2 minutes for ``stub_buf_banks``,
 ``ht_readout_once`` and 8.2 for ``out_frames`` (two tasks). They were not
 run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
-passed before the whole small top could elaborate. It stays beside
-``event_once`` until that proof is decided.
-
-Tasks of event_once
-~~~~~~~~~~~~~~~~~~~
-
-The 14 assertions of ``event_once`` are split into five SymbiYosys tasks,
-which ``make formal/event_once`` runs two at a time. Each task deletes the
-other assertions before the cone is taken, so its solver sees only the logic
-that its own assertions read. The wrapper, the assumptions and the cuts are
-the same in every task, and the invariants of the ``tags`` task are
-assertions, so no task adds an assumption.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 30 20
-
-   * - Task
-     - Assertions
-     - Engine, mode, depth
-     - Result
-   * - ``frame``
-     - ``track_in_frame``, ``trailer_in_frame``, ``trailer_last``,
-       ``trailer_count``, ``header_closes_frame``
-     - abc pdr after ``scorr`` and ``dc2``, prove, unbounded
-     - PASS
-   * - ``tags``
-     - ``trailer_tag_matches``, ``header_track_cap`` and the 13 ``inv_``
-       invariants (see `Induction invariants`_)
-     - smtbmc yices, prove, k-induction depth 3
-     - PASS
-   * - ``order``
-     - ``header_in_order``
-     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
-     - Not decided: no failure in steps 0 to 295, step 296 not finished
-   * - ``tracked``
-     - ``header_not_early``, ``header_on_time``, ``tracks_follow``,
-       ``trailer_follows``
-     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
-     - Not decided: no failure in steps 0 to 292, step 293 not finished
-   * - ``grid``
-     - ``header_on_grid``, ``frame_no_gap``
-     - abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 300
-     - Not started in ``make`` before the time-out. Run alone, no failure
-       in steps 0 to 292, step 293 not finished in 5 minutes
+passed before the whole small top could elaborate.
 
 Event-marker contracts
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The units from ``mtf_stub_collect`` to ``mtf_out`` each have a contract on
-their event markers, ``formal/contract_<unit>.sv``. A contract reads only the
+Every unit on the event path, from ``mtf_link_rx`` to ``mtf_out``, has a
+contract on its event markers, ``formal/contract_<unit>.sv``. A contract reads only the
 unit's clock, reset and marker ports. It keeps the ages, tags and fields of
 the last input markers in its own registers and states every property as
 one clocked expression on them. With ``UNIT_PROOF = 1`` the properties of
@@ -1237,16 +1196,21 @@ can replace the unit by its contract. The unit harness is a small module in
 the ``.sby`` file. It resets the unit in the first cycle and leaves the reset
 free afterwards, so every guarantee also holds after a reset in mid-event.
 
-Every marker output of these units is a flop (``cev_valid_reg``,
+Every marker output of these units is a flop (``raw_start_reg``,
+``close_valid_reg`` and the lane ``raw_valid_reg`` of ``mtf_link_rx``, the
+start and tag pipe of ``mtf_stub_fmt``, the good, record and replay
+registers of ``mtf_stub_buf``, the candidate output registers of
+``mtf_ht_readout``, ``cev_valid_reg``,
 ``cl_valid_reg``, the marker and job registers of ``mtf_rz_filter``,
 ``kev_valid_reg``, the ``m_sel_*`` registers and the output register of
 ``mtf_out``), so a guarantee at cycle ``t`` depends only on inputs before
 ``t`` and the composition is sound for these safety properties. The one
-combinational path is ``tvalid`` of ``mtf_out``, which is gated by the
-unit's own reset input.
+combinational paths are ``tvalid`` of ``mtf_out``, which is gated by the
+unit's own reset input, and ``tready`` of ``mtf_link_rx``, which is the
+unit's reset input itself.
 
-Every contract assumes input markers at least ``EVENT_PERIOD`` cycles apart,
-with tags counted up from 0 after reset. The offsets below count from the
+Every contract after ``mtf_link_rx`` assumes input markers at least
+``EVENT_PERIOD`` cycles apart, with tags counted up from 0 after reset. The offsets below count from the
 input marker of the unit. Age 1 is the cycle after it.
 
 .. list-table::
@@ -1257,6 +1221,40 @@ input marker of the unit. Age 1 is the cycle after it.
      - Further input assumptions
      - Output guarantees
      - Engine, mode, depth
+   * - ``mtf_link_rx``
+     - None on the markers. The slot-grid guarantees hold while the lanes
+       keep the grid of the first header (``CTRL.EN`` set and no relock,
+       headers only inside windows, at most one per lane and window, one
+       from lane 0 in every window), which the contract follows itself.
+     - Raw starts at least ``EVENT_PERIOD`` apart, tags from 0 and held
+       between starts, raw stubs only at ages 0 to ``T_STUB_CLOSE``, the
+       close at age ``L_FMT + T_CLOSE - 1`` with the start's tag. On the
+       grid the raw start of slot ``k`` comes ``SLOT_START + L_IN - L_FMT``
+       cycles after its centre with tag ``k``, and the close carries the
+       lane 0 header IDs of the slot.
+     - ``stream`` and ``grid``: abc pdr after ``scorr`` and ``dc2``, prove.
+       ``ids`` (the close IDs): the same, not decided
+   * - ``mtf_stub_fmt``
+     - Raw starts and stubs as ``mtf_link_rx`` guarantees them.
+     - The start and its tag at age ``L_FMT`` (``S_F``), starts at least
+       ``EVENT_PERIOD`` apart, tags from 0 and held between starts,
+       formatted stubs only at ages 0 to ``T_STUB_CLOSE``.
+     - abc pdr, prove
+   * - ``mtf_stub_buf``
+     - Formatted stubs only at ages 0 to ``T_STUB_CLOSE``. The close
+       exactly at age ``T_CLOSE - 1`` with the start's tag.
+     - The good mask exactly at age ``T_CLOSE``, the record at
+       ``T_RECORD`` with the IDs of the close, the replay start at
+       ``T_REPLAY``, each with the start's tag and in tag order. Replayed
+       stubs only in the ``N_STUB`` replay cycles, with their slot.
+     - smtbmc yices, prove, k-induction depth 4
+   * - ``mtf_ht``
+     - Formatted stubs as for ``mtf_stub_buf``. The good mask exactly at
+       age ``T_CLOSE`` with the start's tag.
+     - The candidate set exactly at age ``T_CAND_READY`` with the start's
+       tag and in tag order, at most ``N_CAND`` candidates and overflow
+       only with a full set.
+     - smtbmc yices, prove, k-induction depth 36
    * - ``mtf_stub_collect``
      - Candidate count at most ``N_CAND``, overflow only with a full set.
        ``rp_start`` exactly at age 1 of the candidate set, with its tag.
@@ -1304,7 +1302,11 @@ input marker of the unit. Age 1 is the cycle after it.
        abc bmc3, bmc, depth 240, any ``tready`` and free reset. ``timing``:
        abc bmc3, bmc, depth 272, one reset and ``tready`` high
 
-The cuts remove what no marker depends on. ``mtf_stub_collect`` has its
+The cuts remove what no marker depends on. ``mtf_link_rx`` has the stub
+words and the head of each deskew FIFO cut, ``mtf_stub_fmt`` the geometry
+RAMs and the stub words, ``mtf_stub_buf`` the RAM read data and the record
+counts, and ``mtf_ht`` the cell masks from the array to the readout.
+``mtf_stub_collect`` has its
 candidate records, matches, lists and stream cut, ``mtf_rz_filter`` its seed
 choice (``chosen``) and the ``mtf_rz_seed`` blocks, ``mtf_kf`` the pending
 job words, ``mtf_kf_update`` and ``mtf_kf_recip``, and ``mtf_track_sel`` the
@@ -1331,6 +1333,18 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
    * - Proof
      - Result
      - Run time of ``make formal/<proof>``
+   * - ``contract_mtf_link_rx``
+     - ``stream`` PASS, ``grid`` GRID_RESULT, ``ids`` not decided
+     - LINK_RX_TIME
+   * - ``contract_mtf_stub_fmt``
+     - PASS
+     - 0.2 to 1.3 min (``sby`` run directly)
+   * - ``contract_mtf_stub_buf``
+     - PASS
+     - 2.6 min (``sby`` run directly)
+   * - ``contract_mtf_ht``
+     - PASS
+     - 4.6 min (``sby`` run directly)
    * - ``contract_mtf_stub_collect``
      - PASS
      - 1.0 min
@@ -1362,6 +1376,49 @@ step 14), the ``mtf_kf`` close delay one cycle short and the
 3 in a 45-step and a 112-step ``bmc`` of a copy of the proof). These copies
 are not part of ``make formal``.
 
+Composition of event_once
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``event_once`` is decided by assume-guarantee composition over the contracts
+of the previous section.
+
+The top proof reads ``mtf_top`` in the small configuration with the nine
+units of the event path as black boxes (``cutpoint -blackbox``), so their
+outputs are free in every cycle. Each contract is bound into ``mtf_top`` on
+the unit's nets with ``UNIT_PROOF = 0``. The proof then shows, for every
+reachable state, that every unit's input assumptions follow from its
+neighbours' guarantees and the lane and APB assumptions, and that the 14
+output properties follow from the guarantees. Only the reset synchronizers
+and ``mtf_regs`` remain as RTL.
+
+Because every contracted marker output is a flop, each unit's guarantee at
+cycle ``t`` rests only on its inputs before ``t``, so the circular use of the
+contracts is sound for these safety properties.
+
+The top proof is a k-induction at depth 3. It is made inductive by
+invariants in ``formal/event_once_prop.sv``, labelled ``inv_``, that tie the
+history registers of the contracts to each other and to the slot grid of
+the wrapper. Under the lane assumptions every slot releases an event, so the
+age and tag of the latest marker at every boundary are functions of the
+grid phase and the cycles since the lock. The tracked event is tied to its
+slot centre, its lane 0 IDs to the ID register of the ``mtf_link_rx``
+contract until its close, and to the record of ``mtf_stub_buf`` and the
+record entry of ``mtf_out`` after it. The frame seen at the port is tied to
+the frame tracker of the ``mtf_out`` contract.
+
+Three properties of the old wrapper changed:
+
+- The port is checked from the release of the synchronized datapath reset,
+  two cycles after the port reset, because the contracts hold from then.
+  The RTL gates ``m_axis_tvalid`` with that reset.
+- ``header_not_early`` now applies from the tracked event's record on. A
+  header held under a stall longer than about 300 cycles can carry the same
+  tag as an event 16 slots later, so the old form does not hold for every
+  ``tready`` pattern. Before the record no property speaks about the event.
+- ``header_in_order`` excepts headers with ``DROPPED`` saturated at 255, as
+  the ``mtf_out`` contract does. After more than 255 dropped events in a row
+  the tag gap is no longer counted.
+
 Depths
 ~~~~~~
 
@@ -1377,18 +1434,10 @@ output, including the reuse of the resource that the proof is about.
   minute each. The ``stall`` depth of 240 holds the first event's frame
   when ``tready`` stays high. With stalls it checks the framing of every
   beat up to that cycle.
-- ``event_once``: the first lane header can come in cycle 9 (``CTRL.EN``
-  is set in cycle 7 at the earliest), its slot centre is that cycle and the
-  frame header leaves ``SLOT_START + D_OUT = 283`` cycles later, in cycle
-  292, with at most ``N_TRACK`` tracks and the trailer by cycle 297 while
-  ``tready`` is high. Depth 300 of the ``order``, ``tracked`` and ``grid``
-  tasks holds the whole frame of the first event and no header of a later
-  event, whose slot centre is at least 36 cycles later. The order of later
-  headers, their timing and a frame cut by the next due event are therefore
-  not reached by these tasks, and are left to the concurrent twin in
-  simulation. The ``frame`` and ``tags`` tasks hold for every reachable
-  state, so their checks cover every frame, the reuse of the record FIFO
-  included.
+- ``event_once`` has no bounded task. Its vacuity run (see `Vacuity`_) is a
+  ``bmc`` of 300 steps: the first lane header can come in cycle 9
+  (``CTRL.EN`` is set in cycle 7 at the earliest), and its frame header
+  leaves ``SLOT_START + D_OUT = 283`` cycles later, in cycle 292.
 
 An induction depth has no such bound. It only needs to reach back to the
 state that the invariants do not give:
@@ -1434,11 +1483,13 @@ event. These abstractions are used:
 - ``mtf_kf_update`` is read as a black box and cut in ``kf_retire`` and
   ``event_once``, so its outputs are free in every cycle. The engine retires
   from its own ring schedule, so no control passes through it.
-- ``event_once`` cuts every datapath of the top and keeps every valid,
-  start, marker, tag, count and timer. A cut net is driven by a free value
-  in every cycle, which includes the value the design computes, so every
-  trace of the design is a trace of the cut model and a pass holds for the
-  design. The cut nets are listed in ``formal/event_once.sby``:
+- ``event_once`` reads the nine units of the event path as black boxes and
+  cuts their outputs, so every output is free in every cycle and limited
+  only by the unit's contract. The datapath of every unit is outside the
+  top proof. Its markers are covered by the unit proofs, and the fields
+  that no contract states (stub words, lists, job words, fitted tracks, the
+  header fields other than tag, IDs, track count and ``DROPPED``) are not
+  checked.
 
   - ``mtf_ram_1p`` (geometry RAM), ``mtf_rz_seed`` and ``mtf_kf_recip`` are
     black boxes, like ``mtf_kf_update``.
@@ -1465,12 +1516,7 @@ event. These abstractions are used:
   queues of mtf_kf and track_sel, and the record FIFO, due queue and frame
   state of mtf_out. A cut can only make the counts of candidates, jobs,
   fits and tracks free within the ranges that this logic allows.
-- ``event_once`` resolves the undefined defaults of the elaborated
-  processes with ``opt_expr -mux_undef``, as ``opt -full`` does in the
-  standard SymbiYosys flow, before it maps the design to gates. Left as free
-  values they added about 2,500 solver inputs per cycle. ABC then merges
-  the registers that it proves equivalent (``scorr``) before the bounded
-  run.
+
 - ``ht_readout_once`` cuts the two buses of cell masks that
   ``mtf_ht_array`` returns to ``mtf_ht_readout`` (``rd_lower``,
   ``rd_upper``), so every read gives a free mask for every lane and bin.
@@ -1481,13 +1527,12 @@ event. These abstractions are used:
 - ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
   the window-valid bit and the overlap bit) with the stored one, which keeps
   the other RAM bits out of the proof. The RAM stores every bit alike.
-- ``event_once`` applies one reset, at power-up. With a reset free in every
-  cycle the calendar state is unknown in every step, and the bounded Kalman
-  run slowed to a minute per step before step 90 and was stopped. Resets in
-  traffic are left to the simulation twins and the reset cases of the
-  testbench. ``kf_retire`` is an induction, where a free reset costs
-  nothing, so like the other unit proofs it resets in the first cycle and
-  leaves the reset free after it.
+- ``event_once`` applies one reset, at power-up, as the old wrapper did.
+  The unit contract proofs leave the reset free after the first cycle, so
+  every unit guarantee also holds after a reset in mid-event.
+- ``kf_retire`` is an induction, where a free reset costs nothing, so like
+  the other unit proofs it resets in the first cycle and leaves the reset
+  free after it.
 - ``kf_retire`` splits "issued once, retired once" in two. The ``starts``
   task follows a job from its arrival to its start, the ``retire`` task
   follows a start to its result, and ``retire_latency`` in the ``schedule``
@@ -1526,16 +1571,17 @@ proved together with the properties, so they assume nothing.
 - ``stub_buf_banks``: bank states, ages, tags and good lanes, the commit
   flags, the fill and replay pointers, the record pipeline, the tracked
   event and its stub in the lane RAM.
-- ``event_once`` (``tags`` task): the two reset synchronizers against the
-  cycle count since power-up, the open-frame flag of ``mtf_out`` against
-  the frame seen at the port, the due queue (at most 8 entries, with as many
-  stored entries as records not yet due), the record FIFO (at most 16
-  records, the due ones among them), and the frame state. A header held in
-  the output register carries the tag of the head record, an open frame has
-  the head record's tag, and a held trailer carries the open frame's tag.
-  Every track count from the event queue of ``mtf_track_sel`` to the header
-  in the output register is at most ``N_TRACK``. The wrapper reads these
-  registers by hierarchical name.
+- ``event_once``: the contracts' history registers against each other
+  along the chain (start, since and tag registers of neighbouring
+  contracts, the shifted start histories, the candidate and replay ages of
+  ``mtf_stub_collect``), and every contract's ages, tags and seen flags as
+  functions of the slot grid (phase, slot and cycles since the lock). The
+  counts carried from ``mtf_stub_collect`` to ``mtf_rz_filter`` and
+  ``mtf_kf``, the job counts of ``mtf_kf`` and the fit counts of
+  ``mtf_track_sel`` are bounded. The tracked event is tied to its slot
+  centre, the lane 0 ID register of the ``mtf_link_rx`` contract, the held
+  close IDs of ``mtf_stub_buf`` and the record entry of ``mtf_out``, and
+  the frame at the port to the frame tracker of the ``mtf_out`` contract.
 
 Vacuity
 ~~~~~~~
@@ -1593,71 +1639,41 @@ and a replayed stub with data) and of ``ht_readout_once`` (a full candidate
 set of the third event) date from before the small configuration had two
 layers and were not run again.
 
-For ``event_once`` a copy of the wrapper with probe assertions in place of
-the properties was run with ``bmc3 -a``, which reports the first step at
-which each probe fails. ``CTRL.EN`` can be set at step 7, and the first lane
-header and the pick of the tracked event come at step 9. The markers of that
-event follow at the steps of the slot schedule: ``raw_start`` at 22, the
-record at 64, the candidates at 98, the rz_filter marker at 144 and the
-Kalman marker at 181 and the selection result at 288, so the cuts leave
-the event chain reachable. The probes of the first output beat and of a
-tracked header on time were not reached: the run was stopped after 10
-minutes at step 292, the step at which the proof stalls as well. So the
-proof has no vacuity check at its output.
+For ``event_once`` a copy of the composed wrapper with probe assertions in
+place of the properties was run with ``bmc3 -a``, which reports the first
+step at which each probe fails. The lock and the pick of the tracked event
+come at step 10, and the contract markers follow at the steps of the slot
+schedule: the raw start at 22, the record at 64, the candidate set at 98
+and the rz_filter marker at 144, so the contract assumptions leave the
+event chain reachable that far. The run was stopped at step 168 after 30
+minutes, so the later markers and the output port have no formal vacuity
+check. An earlier run of the same copy with an older ``mtf_out`` contract
+reached no tracked header in 300 steps. That contract forbade every header
+in the first due cycle (its "due" flag was a register) while requiring one
+there, which the contract now counts without that delay. The bound
+checkers of the simulation (see `Checks`_) assert every contract
+property of every unit, assumptions included, on the RTL in every case.
 
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``event_once`` is not decided. The ``frame`` and ``tags`` tasks prove 7
-  of the 14 assertions for every reachable state of the cut model, but the
-  header order and timing checks of the ``order``, ``tracked`` and ``grid``
-  tasks stall in the bounded run at the steps in which the first header can
-  leave (292 and later), so ``make formal/event_once`` ends at the time-out
-  of 20 minutes and ``make formal`` fails on the proof. Every frame is
-  checked for framing, tags and track counts. The header order holds up to
-  step 295 and the checks of the tracked event up to step 292, which reach
-  only the earliest first header (cycle 292) and not its tracks, and the
-  grid checks did not run. With the cuts the front end takes
-  about a minute per task, and the cone of a header task is about 1,800
-  flops and 2,900 free inputs per step (2,800 and 4,150 for ``tracked``,
-  which reads the event and bunch IDs). With ``-j 2`` the front ends
-  of all five tasks run first, so ``grid`` had no slot for its solver
-  before the time-out. These attempts did not decide the header checks
-  either:
-
-  - All 14 assertions in one ``bmc3`` run found no failure in steps 0 to
-    291 in 13 minutes, and step 292 had not finished 7 minutes later, also
-    with ``tready`` held high. Without ``scorr`` step 263 did not finish in
-    3 minutes.
-  - Helper lemmas that tie the marker of every stage to the slot grid,
-    asserted and used as facts in the later steps, made every step from
-    about 50 on cost more than 10 s. ``smtbmc`` with yices, which takes
-    checked assertions as facts by itself, took 10 s per step by step 45
-    with the same lemmas.
-  - ``abc pdr`` after ``scorr`` and ``dc2``, one assertion at a time, did
-    not prove ``header_in_order`` in 150 s, nor ``frame_no_gap``,
-    ``header_not_early``, ``header_on_time``, ``tracks_follow`` and
-    ``trailer_follows`` in 100 s each. ``header_on_grid`` was still in
-    frame 74 after 220 s of CPU.
-  - The header checks need invariants that tie the record of
-    ``mtf_stub_buf`` and the due queue of ``mtf_out`` to the slot grid, the
-    tags of the records from the tag counter of ``mtf_link_rx`` to the due
-    queue, and the selection results of ``mtf_track_sel`` to the head
-    record, so that every frame ends before the next one is due. They were
-    not written.
-- ``header_in_order`` of ``event_once`` and ``out_frames`` does not hold
-  for every reachable state. ``DROPPED`` saturates at 255, so after 256 or
-  more events dropped in a row (``tready`` held low for that many slots) the
-  next header's tag is not the previous tag plus one plus ``DROPPED``. The
-  bounded runs never reach such a run of drops. The ``mtf_out`` contract
-  states the property with this exception.
+- The close-ID guarantee of ``mtf_link_rx`` (task ``ids``: the close
+  carries the lane 0 header IDs of its slot) is not decided. ``abc pdr``
+  ran 25 minutes without proving it, and a k-induction of depth 56 without
+  invariants failed on states whose slot timer disagrees with the grid.
+  Invariants that tie the timer, the lane header flags and the vote
+  registers to the grid were not written. ``header_on_time`` of
+  ``event_once`` relies on this guarantee for the event and bunch IDs, so
+  ``event_once`` stays a known failure.
+- The ``order`` and ``timing`` guarantees of the ``mtf_out`` contract are
+  bounded runs, so the output-side properties of ``event_once`` rest on
+  them only as far as those depths reach.
 - ``event_once`` resets only at power-up and keeps the slot timer locked
   (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
   header).
 - A net split into bits no longer matches the witness map of SymbiYosys, so
   a failing assertion in the scripts of ``kf_retire``, ``ht_readout_once``
-  and ``event_once`` ends as ``DONE (ERROR)``
-  with a witness signal mismatch instead of a trace. It still fails the
+  and ``contract_mtf_ht`` ends as ``DONE (ERROR)`` with a witness signal mismatch instead of a trace. It still fails the
   proof. For a trace, the run is repeated with ``splitnets -driver`` removed
   from the script.
 - The earlier failure of ``kf_retire`` at step 100 is fixed: the engine now

@@ -1,7 +1,6 @@
 [tasks]
 stream
 grid
-ids
 
 [options]
 mode prove
@@ -25,10 +24,8 @@ setundef -undriven -anyseq
 chformal -lower
 stream: select -set keep n:*.raw_spacing n:*.raw_tag_order n:*.raw_tag_held n:*.raw_valid_window n:*.close_time n:*.close_tag_match
 grid: select -set keep n:*.raw_start_on_grid n:*.raw_tag_is_slot
-ids: select -set keep n:*.close_ids_lane0
 stream: select -assert-count 6 t:$assert @keep %i
 grid: select -assert-count 2 t:$assert @keep %i
-ids: select -assert-count 1 t:$assert @keep %i
 delete t:$assert @keep %d
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n

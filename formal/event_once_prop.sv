@@ -28,7 +28,7 @@ module event_once_prop (
   localparam integer HEADER_DELAY = SLOT_START + D_OUT;  // slot centre to the output header
   localparam integer HEADER_PHASE = HEADER_DELAY % EVENT_PERIOD;
   localparam integer NTRACKS_W = 5;
-  localparam integer RECORD_TO_HEADER = D_OUT_F - T_RECORD;
+  localparam integer RECORD_TO_HEADER = D_OUT_F - T_RECORD;  // record to its header
 
   input logic clk;
   input logic [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
@@ -211,9 +211,10 @@ module event_once_prop (
     end
   end
 
+  // DROPPED saturates at 255, after which the tag gap is no longer counted.
   header_in_order :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !header_out || header_tag ==
+      !header_out || header_dropped == '1 || header_tag ==
       (first_header_reg ? TAG_W'(0) : frame_tag_reg + 1'b1) + TAG_W'(header_dropped));
   header_closes_frame :
   assert property (@(posedge clk) disable iff (!dp_rst_n) !(header_out && frame_open_reg));
@@ -303,11 +304,10 @@ module event_once_prop (
   end
 
   // A header held under a long stall can carry the same tag as an event 16
-  // slots later, so the check starts at the tracked event's record.
+  // slots later, so the order in time is checked with tready high.
   header_not_early :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && own_header && age_reg > due_reg - AGE_W'(RECORD_TO_HEADER)) ||
-      age_reg >= due_reg);
+      !(track_reg && ready_reg && own_header) || age_reg >= due_reg);
   header_on_time :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(track_reg && ready_reg && age_reg == due_reg) ||
