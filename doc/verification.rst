@@ -1232,8 +1232,9 @@ input marker of the unit. Age 1 is the cycle after it.
        grid the raw start of slot ``k`` comes ``SLOT_START + L_IN - L_FMT``
        cycles after its centre with tag ``k``, and the close carries the
        lane 0 header IDs of the slot.
-     - ``stream`` and ``grid``: abc pdr after ``scorr`` and ``dc2``, prove.
-       ``ids`` (the close IDs): the same, not decided
+     - abc pdr after ``scorr`` and ``dc2``, prove, tasks ``stream`` and
+       ``grid``. The close IDs alone in ``contract_mtf_link_rx_ids``, not
+       decided
    * - ``mtf_stub_fmt``
      - Raw starts and stubs as ``mtf_link_rx`` guarantees them.
      - The start and its tag at age ``L_FMT`` (``S_F``), starts at least
@@ -1334,8 +1335,11 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
      - Result
      - Run time of ``make formal/<proof>``
    * - ``contract_mtf_link_rx``
-     - ``stream`` PASS, ``grid`` GRID_RESULT, ``ids`` not decided
-     - LINK_RX_TIME
+     - PASS (both tasks)
+     - ``stream`` 3.6 min, ``grid`` 5.4 min (``sby`` run directly)
+   * - ``contract_mtf_link_rx_ids``
+     - Not decided (known failure)
+     - Stopped after more than 20 min
    * - ``contract_mtf_stub_fmt``
      - PASS
      - 0.2 to 1.3 min (``sby`` run directly)
