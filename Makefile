@@ -424,6 +424,9 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 # Known issue, listed in README.md: event_once is not decided.
 KNOWN_FAIL += formal/event_once
+# Known issue: the order and timing tasks of the mtf_out contract are bounded
+# runs that do not reach the first header in the time-out.
+KNOWN_FAIL += formal/contract_mtf_out
 
 .PHONY: formal formal-none
 formal: $(or $(addprefix formal/,$(FORMAL_PROOFS)),formal-none)

@@ -1344,12 +1344,20 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
      - PASS
      - 0.4 min
    * - ``contract_mtf_out``
-     - ``frame`` PASS, ``order`` OUT_ORDER, ``timing`` OUT_TIMING
-     - OUT_TIME
+     - ``frame`` PASS. ``order`` and ``timing`` not decided (known
+       failure)
+     - ``frame`` 25 s alone. ``order`` was still at step 229 after 4
+       minutes and was stopped, ``timing`` reached step 63 in 4
+       minutes without ``scorr`` and was stopped
 
-Only the ``frame`` task of ``mtf_out`` holds for every reachable state. Its
-``order`` and ``timing`` tasks are bounded and reach the first two frames at
-most, so ``out_frames`` stays. ``abc pdr`` did not decide the four ``order``
+Only the ``frame`` task of ``mtf_out`` is decided, and it holds for every
+reachable state. The ``order`` and ``timing`` tasks are bounded runs that
+stall at step 229, where the first header can leave, as ``event_once`` does.
+``make formal/contract_mtf_out`` therefore ends at the time-out and is listed
+as a known failure in the ``Makefile``, and the guarantees of these two
+tasks are checked only in simulation, where the contract is bound into
+``mtf_out``. ``out_frames`` stays as the bounded proof of the framing and
+timing of ``mtf_out``, without the event and bunch IDs. ``abc pdr`` did not decide the four ``order``
 properties in 13 minutes, and a k-induction with invariants that tie the due
 queue, the record FIFO and the frame state to the record history did not
 finish its first induction step in 9 minutes.

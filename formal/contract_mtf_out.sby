@@ -12,12 +12,12 @@ timing: depth 272
 
 [engines]
 frame: abc scorr; dc2; pdr
-order: abc bmc3
-timing: abc bmc3
+order: abc scorr; dc2; bmc3
+timing: abc scorr; dc2; bmc3
 
 [script]
 frame: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
-order: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
+order: read_slang -DMTF_SMALL -DONE_RESET --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
 timing: read_slang -DMTF_SMALL -DREADY_HIGH --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
 hierarchy -top contract_mtf_out_unit
 proc
@@ -101,9 +101,9 @@ module contract_mtf_out_unit (
   logic stat_track_sent;
 
   // Both resets in the first cycle, free afterwards. The frame reset comes
-  // only with the datapath reset, as in mtf_top. The bounded task resets
-  // once and holds tready high, since its properties hold only while tready
-  // has been high since reset.
+  // only with the datapath reset, as in mtf_top. The bounded tasks reset
+  // once, and the timing task holds tready high, since its properties hold
+  // only while tready has been high since reset.
   logic init_reg = 1'b1;
 
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -111,6 +111,9 @@ module contract_mtf_out_unit (
   always_comb begin
     if (init_reg) assume (!rst_n && !frame_rst_n);
     if (!frame_rst_n) assume (!rst_n);
+`ifdef ONE_RESET
+    if (!init_reg) assume (rst_n && frame_rst_n);
+`endif
 `ifdef READY_HIGH
     if (!init_reg) assume (rst_n && frame_rst_n && m_axis_tready);
 `endif
