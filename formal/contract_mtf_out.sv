@@ -50,12 +50,10 @@ module mtf_out_contract #(
   logic [TAG_W-1:0] tag_reg[DEPTH];
   logic [EVENT_ID_W-1:0] event_id_reg[DEPTH];
   logic [BUNCH_ID_W-1:0] bunch_id_reg[DEPTH];
-  logic any_due_reg;  // a record has reached its header cycle since reset
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_reg <= '0;
-      any_due_reg <= 1'b0;
       for (int entry = 0; entry < DEPTH; entry++) age_reg[entry] <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
@@ -70,7 +68,6 @@ module mtf_out_contract #(
         end else if (age_reg[entry] != '1) begin
           age_reg[entry] <= age_reg[entry] + 1'b1;
         end
-        if (seen_reg[entry] && age_reg[entry] == AGE_W'(HEADER_DELAY)) any_due_reg <= 1'b1;
       end
     end
   end
@@ -180,19 +177,39 @@ module mtf_out_contract #(
       (first_header_reg ? TAG_W'(0) : frame_tag_reg + 1'b1) + TAG_W'(header_dropped);
 
   always_comb begin
-    header_not_early = any_due_reg;
     header_due = 1'b0;
     due_header_ok = 1'b1;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (seen_reg[entry] && age_reg[entry] < AGE_W'(HEADER_DELAY) && tag_reg[entry] == header_tag) begin
-        header_not_early = 1'b0;
-      end
       if (seen_reg[entry] && age_reg[entry] == AGE_W'(HEADER_DELAY)) begin
         header_due = 1'b1;
         due_header_ok = header_out && header_tag == tag_reg[entry] &&
             m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] == event_id_reg[entry] &&
             m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W] == bunch_id_reg[entry];
       end
+    end
+  end
+
+  // RECORDS DUE AND NOT YET SENT
+  // Records that reached their header cycle, less the headers sent and the
+  // events they count as dropped. A header and its dropped events must all be
+  // due. The count saturates, and a saturated DROPPED field leaves it open.
+  localparam integer OWED_W = CNT8_W + 1;
+
+  logic [OWED_W-1:0] owed_reg;
+  logic [OWED_W-1:0] owed_now;
+  logic [OWED_W-1:0] owed_sent;
+
+  assign owed_now = owed_reg + OWED_W'(header_due && owed_reg != '1);
+  assign owed_sent = OWED_W'(header_dropped) + 1'b1;
+  assign header_not_early = header_dropped == '1 || owed_now >= owed_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= '0;
+    end else if (transfer && header_out) begin
+      owed_reg <= header_dropped == '1 ? '1 : owed_now >= owed_sent ? owed_now - owed_sent : '0;
+    end else begin
+      owed_reg <= owed_now;
     end
   end
 
