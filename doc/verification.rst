@@ -1298,11 +1298,14 @@ input marker of the unit. Age 1 is the cycle after it.
        the frame's tag. Task ``timing``, while ``tready`` has been high since
        reset: a header only at age 228 of some record (``S_F + 266``, that is
        ``S + D_OUT``), and at that age the record's header with its tag and
-       event and bunch IDs, no header before its record's age 228, no gap in
-       a frame, and the trailer counting every track of the header.
+       event and bunch IDs, no gap in a frame, and the trailer counting
+       every track of the header. Under any ``tready`` every header, and the
+       events it counts as dropped, have reached age 228 (a count of the due
+       records less the headers sent and their ``DROPPED``).
      - ``frame``: abc pdr after ``scorr`` and ``dc2``, prove. ``order``:
-       abc bmc3, bmc, depth 240, any ``tready`` and free reset. ``timing``:
-       abc bmc3, bmc, depth 272, one reset and ``tready`` high
+       abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 240, one reset and
+       any ``tready``. ``timing``: the same engine, bmc, depth 272, one reset
+       and ``tready`` high
 
 The cuts remove what no marker depends on. ``mtf_stub_collect`` has its
 candidate records, matches, lists and stream cut, ``mtf_rz_filter`` its seed
