@@ -1297,11 +1297,14 @@ input marker of the unit. Age 1 is the cycle after it.
        the frame's tag. Task ``timing``, while ``tready`` has been high since
        reset: a header only at age 228 of some record (``S_F + 266``, that is
        ``S + D_OUT``), and at that age the record's header with its tag and
-       event and bunch IDs, no header before its record's age 228, no gap in
-       a frame, and the trailer counting every track of the header.
+       event and bunch IDs, no gap in a frame, and the trailer counting
+       every track of the header. Under any ``tready`` every header, and the
+       events it counts as dropped, have reached age 228 (a count of the due
+       records less the headers sent and their ``DROPPED``).
      - ``frame``: abc pdr after ``scorr`` and ``dc2``, prove. ``order``:
-       abc bmc3, bmc, depth 240, any ``tready`` and free reset. ``timing``:
-       abc bmc3, bmc, depth 272, one reset and ``tready`` high
+       abc bmc3 after ``scorr`` and ``dc2``, bmc, depth 240, one reset and
+       any ``tready``. ``timing``: the same engine, bmc, depth 272, one reset
+       and ``tready`` high
 
 The cuts remove what no marker depends on. ``mtf_link_rx`` has the stub
 words and the head of each deskew FIFO cut, ``mtf_stub_fmt`` the geometry
@@ -1362,12 +1365,20 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
      - PASS
      - 0.4 min
    * - ``contract_mtf_out``
-     - ``frame`` PASS, ``order`` OUT_ORDER, ``timing`` OUT_TIMING
-     - OUT_TIME
+     - ``frame`` PASS. ``order`` and ``timing`` not decided (known
+       failure)
+     - ``frame`` 25 s alone. ``order`` was still at step 229 after 4
+       minutes and was stopped, ``timing`` reached step 63 in 4
+       minutes without ``scorr`` and was stopped
 
-Only the ``frame`` task of ``mtf_out`` holds for every reachable state. Its
-``order`` and ``timing`` tasks are bounded and reach the first two frames at
-most, so ``out_frames`` stays. ``abc pdr`` did not decide the four ``order``
+Only the ``frame`` task of ``mtf_out`` is decided, and it holds for every
+reachable state. The ``order`` and ``timing`` tasks are bounded runs that
+stall at step 229, where the first header can leave, as ``event_once`` does.
+``make formal/contract_mtf_out`` therefore ends at the time-out and is listed
+as a known failure in the ``Makefile``, and the guarantees of these two
+tasks are checked only in simulation, where the contract is bound into
+``mtf_out``. ``out_frames`` stays as the bounded proof of the framing and
+timing of ``mtf_out``, without the event and bunch IDs. ``abc pdr`` did not decide the four ``order``
 properties in 13 minutes, and a k-induction with invariants that tie the due
 queue, the record FIFO and the frame state to the record history did not
 finish its first induction step in 9 minutes.
