@@ -1152,8 +1152,15 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        and the lane's IDs, its tracks and its trailer. Also every input
        assumption of every contract.
      - smtbmc yices, prove, k-induction depth 3
-     - EVENT_ONCE_RESULT
-     - EVENT_ONCE_TIME
+     - Known failure. With the contracts as committed the induction fails
+       on ``trailer_follows`` only, because the ``mtf_out`` contract does not
+       bound the tracks of a frame by its header's count. A copy of that
+       contract with ``!(ready_reg && track_out) || beats_reg <
+       frame_tracks_reg`` added gives PASS. The result also rests on the
+       undecided close IDs of ``mtf_link_rx`` and the bounded ``order`` and
+       ``timing`` guarantees of ``mtf_out`` (see `Known failures and
+       limits`_)
+     - 1.0 min to the failure, 6.1 min for the pass of the copy
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1680,9 +1687,15 @@ Known failures and limits
   registers to the grid were not written. ``header_on_time`` of
   ``event_once`` relies on this guarantee for the event and bunch IDs, so
   ``event_once`` stays a known failure.
-- The ``order`` and ``timing`` guarantees of the ``mtf_out`` contract are
-  bounded runs, so the output-side properties of ``event_once`` rest on
-  them only as far as those depths reach.
+- ``event_once`` assumes the ``order`` and ``timing`` guarantees of the
+  ``mtf_out`` contract, whose own proofs are bounded runs that do not reach
+  the first header in the time-out. Its output-side properties are
+  therefore only as strong as those guarantees, and the composition is
+  not a decided proof until they are.
+- ``trailer_follows`` of ``event_once`` needs a guarantee that the
+  ``mtf_out`` contract does not state yet: with ``tready`` high since reset
+  no track beyond the header's track count. With it added to a copy of the
+  contract the top proof passes.
 - ``event_once`` resets only at power-up and keeps the slot timer locked
   (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
   header).
