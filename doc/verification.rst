@@ -1667,9 +1667,10 @@ step at which each probe fails. The lock and the pick of the tracked event
 come at step 10, and the contract markers follow at the steps of the slot
 schedule: the raw start at 22, the record at 64, the candidate set at 98
 and the rz_filter marker at 144, so the contract assumptions leave the
-event chain reachable that far. The run was stopped at step 168 after 30
-minutes, so the later markers and the output port have no formal vacuity
-check. An earlier run of the same copy with an older ``mtf_out`` contract
+event chain reachable that far. That run was stopped at step 156 after 7
+minutes, and a run with the two output probes alone (the tracked header on
+time and its trailer) was stopped at step 168 after 20 minutes, so the later
+markers and the output port have no formal vacuity check. An earlier run of the same copy with an older ``mtf_out`` contract
 reached no tracked header in 300 steps. That contract forbade every header
 in the first due cycle (its "due" flag was a register) while requiring one
 there, which the contract now counts without that delay. The bound
