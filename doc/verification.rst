@@ -1401,7 +1401,7 @@ are not part of ``make formal``.
 Composition of event_once
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``event_once`` is decided by assume-guarantee composition over the contracts
+``event_once`` is checked by assume-guarantee composition over the contracts
 of the previous section.
 
 The top proof reads ``mtf_top`` in the small configuration with the nine
@@ -1502,8 +1502,8 @@ The proofs of single events pick the event, and the stub, job or start
 within it, by free inputs that the solver chooses, so a pass holds for every
 event. These abstractions are used:
 
-- ``mtf_kf_update`` is read as a black box and cut in ``kf_retire`` and
-  ``event_once``, so its outputs are free in every cycle. The engine retires
+- ``mtf_kf_update`` is read as a black box and cut in ``kf_retire``, so
+  its outputs are free in every cycle. The engine retires
   from its own ring schedule, so no control passes through it.
 - ``event_once`` reads the nine units of the event path as black boxes and
   cuts their outputs, so every output is free in every cycle and limited
