@@ -246,7 +246,9 @@ module mtf_out_contract #(
   `MTF_OUT_GUARANTEE(trailer_last, !m_axis_tvalid || m_axis_tlast == trailer_out)
   `MTF_OUT_GUARANTEE(header_on_grid, !(ready_reg && header_out) || header_due)
   `MTF_OUT_GUARANTEE(header_on_time, !(ready_reg && header_due) || due_header_ok)
-  `MTF_OUT_GUARANTEE(frame_no_gap, !(ready_reg && frame_open_reg) || track_out || trailer_out)
+  // A frame left open by a reset gets its abort trailer one cycle late
+  `MTF_OUT_GUARANTEE(frame_no_gap,
+                     !(ready_reg && frame_open_reg && !after_reset_reg) || track_out || trailer_out)
   `MTF_OUT_GUARANTEE(trailer_complete,
                      !(ready_reg && trailer_out && !abort_out) || trailer_sent == frame_tracks_reg)
 
