@@ -1298,7 +1298,8 @@ input marker of the unit. Age 1 is the cycle after it.
        the frame's tag. Task ``timing``, while ``tready`` has been high since
        reset: a header only at age 228 of some record (``S_F + 266``, that is
        ``S + D_OUT``), and at that age the record's header with its tag and
-       event and bunch IDs, no gap in a frame, and the trailer counting
+       event and bunch IDs, no gap in a frame (a frame left open by a reset
+       waits one cycle for its abort trailer), and the trailer counting
        every track of the header. Under any ``tready`` every header, and the
        events it counts as dropped, have reached age 228 (a count of the due
        records less the headers sent and their ``DROPPED``).
