@@ -1160,7 +1160,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        undecided close IDs of ``mtf_link_rx`` and the bounded ``order`` and
        ``timing`` guarantees of ``mtf_out`` (see `Known failures and
        limits`_)
-     - 1.0 min to the failure, 6.1 min for the pass of the copy
+     - 1.0 min to the failure, 1.3 to 6.1 min for the pass of the copy
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
