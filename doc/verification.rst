@@ -1700,6 +1700,17 @@ schedule. All twins, the changed event twin included (release queue, track cap,
 on throughout), whose bench compiles ``dv/checkers/checkers.f``. They also
 run in every full-size top-level case of ``make test``.
 
+The event-marker contracts run in simulation as they are:
+``dv/checkers/mtf_event_back_chk.sv`` binds each contract into its unit with
+``UNIT_PROOF = 1``, and Verilator checks the assumed input properties as
+assertions too. With the final contracts, the top-level cases
+``single_muon``, ``full_rate``, ``fit_full_load``, ``fit_full_load_stall``,
+``long_stall``, ``track_cap_over``, ``reset_mid_frame``, ``reset_dp`` and
+``next_event_fits`` passed (``make top/<case>``). Two earlier forms of the
+``mtf_out`` contract failed there and were corrected: a header counted as
+early on the first header after reset, and a frame left open by a reset
+counted as a gap in the cycle before its abort trailer.
+
 Mutants
 -------
 
