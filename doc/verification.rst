@@ -1706,7 +1706,8 @@ The event-marker contracts run in simulation as they are:
 assertions too. With the final contracts, the top-level cases
 ``single_muon``, ``full_rate``, ``fit_full_load``, ``fit_full_load_stall``,
 ``long_stall``, ``track_cap_over``, ``reset_mid_frame``, ``reset_dp`` and
-``next_event_fits`` passed (``make top/<case>``). Two earlier forms of the
+``next_event_fits`` passed (``make top/<case>``), and so did
+``make top_small/small_full_load``. Two earlier forms of the
 ``mtf_out`` contract failed there and were corrected: a header counted as
 early on the first header after reset, and a frame left open by a reset
 counted as a gap in the cycle before its abort trailer.
