@@ -28,7 +28,7 @@ opt_clean
 # Assertions of the task
 frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last
 order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches
-timing: select -set keep n:*header_after_due n:*header_on_grid n:*header_on_time n:*frame_no_gap n:*trailer_complete
+timing: select -set keep n:*header_after_due n:*header_on_grid n:*header_on_time n:*frame_no_gap n:*track_within_count n:*trailer_complete
 delete t:$assert @keep %d
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n

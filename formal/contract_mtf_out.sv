@@ -249,6 +249,8 @@ module mtf_out_contract #(
   // A frame left open by a reset gets its abort trailer one cycle late
   `MTF_OUT_GUARANTEE(frame_no_gap,
                      !(ready_reg && frame_open_reg && !after_reset_reg) || track_out || trailer_out)
+  `MTF_OUT_GUARANTEE(track_within_count,
+                     !(ready_reg && track_out) || beats_reg < frame_tracks_reg)
   `MTF_OUT_GUARANTEE(trailer_complete,
                      !(ready_reg && trailer_out && !abort_out) || trailer_sent == frame_tracks_reg)
 
