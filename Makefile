@@ -322,7 +322,17 @@ area/%:
 # unit when every net is routed, the router leaves no DRC violation and no
 # setup or hold slack is negative at either corner. Each unit builds in
 # $(PNR_BUILD)/<unit>/. PNR_MEMORY_KB, when set, caps the virtual memory of
-# each flow step. Not part of CI.
+# each flow step. PNR_STAGE=<flow target> (synth, floorplan, place, cts)
+# stops each run after that step and prints its cell count after synthesis.
+# Not part of CI.
+#
+# A unit too large to route here is laid out as the pieces of
+# PNR_PIECES.<unit>, each one module of its hierarchy with that module as the
+# flow's design. The modules of PNR_SHELLS.<piece> are read as black boxes
+# through the flow's SYNTH_BLACKBOXES, and syn/shells.tcl then removes their
+# instances and turns the nets on their pins into ports of the piece, so those
+# paths are timed against the port delays of constraint.sdc. "make
+# pnr/<piece>" runs one piece and "make pnr" runs every unit and piece.
 PNR_UNITS ?= mtf_stub_fmt mtf_link_rx mtf_stub_buf mtf_ht mtf_stub_collect mtf_rz_filter \
   mtf_kf mtf_track_sel mtf_out mtf_regs
 PNR_LIST ?= rtl/mtf_top.f
@@ -330,13 +340,22 @@ PNR_SIZE ?= small
 PNR_BUILD ?= build/pnr
 PNR_CORES ?= 4
 PNR_MEMORY_KB ?=
+PNR_STAGE ?=
+
+PNR_PIECES.mtf_rz_filter := mtf_rz_seed mtf_rz_filter
+PNR_SHELLS.mtf_rz_filter := mtf_rz_seed
+PNR_PIECES.mtf_kf := mtf_kf mtf_kf_engine mtf_kf_prep mtf_kf_recip mtf_kf_update
+PNR_SHELLS.mtf_kf := mtf_kf_engine mtf_kf_prep mtf_kf_recip
+PNR_SHELLS.mtf_kf_engine := mtf_kf_update
+PNR_SHELLS.mtf_kf_update := mtf_kf_recip
+PNR_RUNS := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PIECES.$(unit)),$(unit)))
 
 .PHONY: pnr
-pnr: $(addprefix pnr/,$(PNR_UNITS))
+pnr: $(addprefix pnr/,$(PNR_RUNS))
 
 pnr/%:
 	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) PNR_MEMORY_KB=$(PNR_MEMORY_KB) \
-	  syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
+	  PNR_STAGE=$(PNR_STAGE) PNR_SHELLS="$(PNR_SHELLS.$*)" syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
 
 # GATE
 # Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:

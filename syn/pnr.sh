@@ -7,6 +7,8 @@ size=${3:-small}
 root=$(pwd)
 work=${PNR_BUILD:-build/pnr}/$top
 logs=$work/logs/ihp-sg13g2/$top/base
+reports=$work/reports/ihp-sg13g2/$top/base
+shells=${PNR_SHELLS:-}
 
 fail() {
   echo "FAIL pnr $top ($1)"
@@ -15,10 +17,14 @@ fail() {
   exit 1
 }
 
+# A piece with shells reads those modules as black boxes (ports only), and
+# syn/shells.tcl removes their instances before synthesis, so that the nets
+# on their pins become ports of the piece.
 orfs() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
     MTF_FILE_LIST="$root/$list" MTF_SIZE="$size" WORK_HOME="$root/$work" \
-    NUM_CORES="${NUM_CORES:-4}" "$@"
+    NUM_CORES="${NUM_CORES:-4}" \
+    ${shells:+SYNTH_BLACKBOXES="$shells" SYNTH_CANONICALIZE_TCL="$root/syn/shells.tcl"} "$@"
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the flow"
@@ -27,7 +33,7 @@ orfs() {
 command -v python3 > /dev/null || fail "python3 missing"
 
 # FLOW
-# PNR_STAGE=synth stops after synthesis, for the gate-level test.
+# PNR_STAGE=<flow target> (synth, floorplan, place, cts) stops after that step.
 # PNR_MEMORY_KB caps the virtual memory of every tool in the run, so that a
 # unit too large for the machine stops with an error instead of swapping.
 if [ -n "${PNR_MEMORY_KB:-}" ]; then
@@ -36,10 +42,13 @@ fi
 mkdir -p "$work"
 start=$(date +%s)
 orfs clean_all > /dev/null 2>&1
-if [ "${PNR_STAGE:-}" = synth ]; then
-  orfs synth > "$work/flow.log" 2>&1 || fail "synthesis, see $work/flow.log" \
-    "$(grep -m 5 -E 'ERROR|Error|error:' "$work/flow.log")"
-  echo "  synthesis time $(( ($(date +%s) - start) / 60 )) min"
+if [ -n "${PNR_STAGE:-}" ]; then
+  orfs "$PNR_STAGE" > "$work/flow.log" 2>&1 || fail "flow up to $PNR_STAGE, see $work/flow.log" \
+    "$(grep -m 5 -E '\[ERROR|ERROR:|^Error|error:' "$work/flow.log")"
+  cells=$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$/\1/p' "$reports/synth_stat.txt" | tail -n 1)
+  [ -n "$cells" ] || fail "no cell count in $reports/synth_stat.txt"
+  echo "  $cells cells after synthesis${shells:+ (shells: $shells)}, stopped after $PNR_STAGE," \
+    "time $(( ($(date +%s) - start) / 60 )) min, logs in $logs"
   exit 0
 fi
 if ! orfs finish > "$work/flow.log" 2>&1; then

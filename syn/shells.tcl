@@ -1,0 +1,26 @@
+# PORT SHELLS
+# Each instance of a module in SYNTH_BLACKBOXES leaves the design, and the
+# nets on its pins become ports of the piece, named after the instance and
+# the pin. Its clock pin is dropped, because the piece's clock port feeds it.
+set top $::env(DESIGN_NAME)
+set list $::env(RESULTS_DIR)/shells.lst
+foreach module $::env(SYNTH_BLACKBOXES) {
+  tee -q -o $list select -list $top/t:$module
+  set file [open $list]
+  set cells [split [string trim [read $file]] "\n"]
+  close $file
+  if {![llength $cells]} {
+    error "no instance of $module in $top"
+  }
+  foreach cell $cells {
+    set instance [string range $cell [string length $top/] end]
+    set name [string trim [regsub -all {[^A-Za-z0-9_]+} $instance _] _]
+    if {$name != $instance} {
+      yosys cd $top
+      yosys rename $instance $name
+      yosys cd ..
+    }
+    expose -evert -sep _ $top/c:$name
+    delete -port $top/w:${name}_clk
+  }
+}
