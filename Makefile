@@ -262,20 +262,34 @@ elab-small:
 # linked as their ports only, except in the instances of SYNTH_SHELL_KEEP, so
 # that the glue and a few parts can be timed when the whole join does not fit.
 # Such a run builds in $(SYNTH_BUILD)/<top>.shells/.
+#
+# Every run also writes a Liberty timing model of its top at the slow and fast
+# corners (OpenSTA's write_timing_model). With SYNTH_JOIN=models, the default
+# for mtf_top, a design with parts is timed as its glue netlist with each part
+# as its model cell, and a part with parts of its own (mtf_ht, mtf_kf) gets its
+# model the same way. syn/join.tcl reports the worst path between parts at the
+# slow corner for setup and the fast corner for hold, the paths with logic at
+# both ends of the boundary, and the inputs of SYNTH_WATCH. SYNTH_SIZE=small
+# builds the MTF_SMALL configuration in build/synth_small/.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
-SYNTH_BUILD ?= build/synth
+SYNTH_SIZE ?= full
+SYNTH_BUILD ?= build/synth$(if $(filter small,$(SYNTH_SIZE)),_small)
+export SYNTH_SIZE
 SYNTH_CORES ?= 3
 SYNTH_JOBS ?= 3
 SYNTH_SHELLS ?=
 SYNTH_SHELL_KEEP ?=
+SYNTH_JOIN ?= $(if $(filter mtf_top,$(SYNTH_TOP)),models,netlists)
+SYNTH_WATCH ?= $(if $(filter mtf_top,$(SYNTH_TOP)),u_kf/s_job_tag* u_ht/cfg_r_nom*)
+synth_out = $(SYNTH_BUILD)/$(1)/$(if $(filter models,$(SYNTH_JOIN)),model_slow.lib,netlist.v)
 SYNTH_PARTS_mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
   mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
 SYNTH_PARTS_mtf_kf := mtf_kf_engine
 SYNTH_PARTS_mtf_ht := mtf_ht_array mtf_ht_readout
 SYNTH_PARTS := $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(SYNTH_LIST) \
-  syn/config.mk syn/constraint.sdc syn/synth.sh
+  syn/config.mk syn/constraint.sdc syn/synth.sh syn/timing.tcl
 SYNTH_FILES_mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
 SYNTH_FILES_mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
 SYNTH_FILES_mtf_kf := rtl/mtf_kf.v
@@ -288,20 +302,21 @@ SYNTH_FILES_mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v 
 synth: $(if $(SYNTH_PARTS),synth-parts)
 	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS)" \
 	  SYNTH_SHELLS="$(SYNTH_SHELLS)" SYNTH_SHELL_KEEP="$(SYNTH_SHELL_KEEP)" \
-	  syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
+	  SYNTH_JOIN=$(SYNTH_JOIN) MTF_WATCH="$(SYNTH_WATCH)" syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
 synth-parts:
 	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) \
-	  $(foreach part,$(SYNTH_PARTS),$(SYNTH_BUILD)/$(part)/netlist.v)
+	  $(foreach part,$(SYNTH_PARTS),$(call synth_out,$(part)))
 
 # A part that misses timing still gives its netlist, because the run above it
 # times every path again. Its FAIL line stays in the output. The shells of the
 # top's run do not apply to the parts, which are always built whole.
 define synth_part
-$(SYNTH_BUILD)/$(1)/netlist.v: $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v)) $(SYNTH_COMMON) \
-  $(foreach part,$(SYNTH_PARTS_$(1)),$(SYNTH_BUILD)/$(part)/netlist.v)
+$(call synth_out,$(1)): $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v)) $(SYNTH_COMMON) \
+  $(foreach part,$(SYNTH_PARTS_$(1)),$(call synth_out,$(part))) $(if $(SYNTH_PARTS_$(1)),syn/join.tcl)
 	@NUM_CORES=1 SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS_$(1))" \
-	  SYNTH_SHELLS= SYNTH_SHELL_KEEP= syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
+	  SYNTH_SHELLS= SYNTH_SHELL_KEEP= SYNTH_JOIN=$(SYNTH_JOIN) MTF_WATCH= \
+	  syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
 endef
 $(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf) $(SYNTH_PARTS_mtf_ht),$(eval $(call synth_part,$(part))))
 

@@ -18,13 +18,15 @@ fail() {
 }
 
 parts=${SYNTH_PARTS:-}
+join=${SYNTH_JOIN:-netlists}
 glue=$work/glue
 netlist=$work/results/ihp-sg13g2/$top/base/1_2_yosys.v
 flow_work=$work
 
 orfs() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
-    MTF_FILE_LIST="$root/$list" WORK_HOME="$root/$flow_work" NUM_CORES="${NUM_CORES:-3}" "$@"
+    MTF_FILE_LIST="$root/$list" MTF_SIZE="${SYNTH_SIZE:-full}" WORK_HOME="$root/$flow_work" \
+    NUM_CORES="${NUM_CORES:-3}" "$@"
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the flow"
@@ -37,15 +39,44 @@ done)
 
 # SYNTHESIS
 mkdir -p "$work"
-rm -f "$work/netlist.v"
+rm -f "$work"/model_*.lib
+[ -n "$parts" ] && [ "$join" = models ] || rm -f "$work/netlist.v"
 orfs clean_synth > /dev/null 2>&1
 if [ -z "$parts" ]; then
   if ! orfs synth > "$work/synth.log" 2>&1; then
     fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
 else
-  # Glue logic with the parts as black boxes, then the part netlists joined
-  # to it and linked as one design.
+  # Glue logic with the parts as black boxes, then either the part netlists
+  # joined to it and linked as one design, or (SYNTH_JOIN=models) the glue
+  # alone timed with each part as its timing model.
+  flow_work=$glue
+  mkdir -p "$glue"
+  orfs clean_synth > /dev/null 2>&1
+  if ! orfs "$root/$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" SYNTH_BLACKBOXES="$parts" \
+    > "$work/glue.log" 2>&1; then
+    fail "glue synthesis, see $work/glue.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/glue.log")"
+  fi
+  # The black-box instances carry the parts' parameters, which the part
+  # netlists no longer have, so they are dropped before the link.
+  perl -0pe 's/^(  mtf_\w+) #\(\n.*?^  \) /$1 /gms' \
+    "$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" > "$work/glue.v"
+  flow_work=$work
+fi
+
+if [ -n "$parts" ] && [ "$join" = models ]; then
+  for part in $parts; do
+    for scene in slow fast; do
+      [ -f "${SYNTH_BUILD:-build/synth}/$part/model_$scene.lib" ] || fail "no $scene model of $part"
+    done
+  done
+  # OpenSTA alone links the model cells, which have no layout view.
+  if ! orfs run OPENROAD_EXE="$(command -v sta)" RUN_SCRIPT="$root/syn/join.tcl" \
+    RUN_LOG_NAME_STEM=join MTF_GLUE="$root/$work/glue.v" MTF_PARTS="$parts" \
+    MTF_PART_DIR="$root/${SYNTH_BUILD:-build/synth}" > "$work/timing.log" 2>&1; then
+    fail "model join, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"
+  fi
+elif [ -n "$parts" ]; then
   netlists=()
   for part in $parts; do
     part_netlist=${SYNTH_BUILD:-build/synth}/$part/netlist.v
@@ -72,17 +103,6 @@ else
       netlists+=("$root/$part_netlist")
     fi
   done
-  flow_work=$glue
-  mkdir -p "$glue"
-  orfs clean_synth > /dev/null 2>&1
-  if ! orfs "$root/$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" SYNTH_BLACKBOXES="$parts" \
-    > "$work/glue.log" 2>&1; then
-    fail "glue synthesis, see $work/glue.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/glue.log")"
-  fi
-  # The black-box instances carry the parts' parameters, which the part
-  # netlists no longer have, so they are dropped before the link.
-  perl -0pe 's/^(  mtf_\w+) #\(\n.*?^  \) /$1 /gms' \
-    "$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" > "$work/glue.v"
   read -r -a keep_list <<< "$keep"
   for instance in "${keep_list[@]}"; do
     SHELL_INSTANCE=$instance perl -pi -e \
@@ -95,21 +115,36 @@ else
     fail "netlist link, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
 fi
-[ -n "$shells" ] || cp "$netlist" "$work/netlist.v"
 
 # TIMING
-if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
-  > "$work/timing.log" 2>&1; then
-  fail "timing, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"
+if [ -z "$parts" ] || [ "$join" != models ]; then
+  [ -n "$shells" ] || cp "$netlist" "$work/netlist.v"
+  if ! orfs run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing \
+    > "$work/timing.log" 2>&1; then
+    fail "timing, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"
+  fi
 fi
 
-grep -E '^(GROUP|UNIT) ' "$work/timing.log" | sed -E 's/^(GROUP|UNIT) /  /' > "$work/summary.txt"
+grep -E '^(GROUP|UNIT|JOIN) ' "$work/timing.log" | sed -E 's/^(GROUP|UNIT|JOIN) /  /' > "$work/summary.txt"
 [ -s "$work/summary.txt" ] || fail "no timing summary in $work/timing.log"
+
+if [ -z "$shells" ]; then
+  for scene in slow fast; do
+    cp "$(dirname "$netlist")/model_$scene.lib" "$work/model_$scene.lib" ||
+      fail "no timing model at the $scene corner, see $work/timing.log"
+  done
+fi
 
 verdict=$(grep -m 1 '^VERDICT ' "$work/timing.log" | cut -d' ' -f2)
 case "$verdict" in
   PASS) echo "PASS synth $top" ;;
-  FAIL) echo "FAIL synth $top (setup slack below zero at the slow corner, see $reports/timing.rpt)" ;;
+  FAIL)
+    if [ -n "$parts" ] && [ "$join" = models ]; then
+      echo "FAIL synth $top (negative slack between parts or a check without paths, see $reports/join.rpt)"
+    else
+      echo "FAIL synth $top (setup slack below zero at the slow corner, see $reports/timing.rpt)"
+    fi
+    ;;
   *) fail "no timing verdict in $work/timing.log" ;;
 esac
 cat "$work/summary.txt"

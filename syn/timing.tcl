@@ -167,3 +167,11 @@ if {[llength $hold_paths]} {
 }
 
 puts "VERDICT $verdict"
+
+# TIMING MODELS
+# One Liberty cell of the unit's port timing per corner, so that the level
+# above can be timed without loading this netlist.
+foreach scene {slow fast} {
+  write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene \
+    -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/model_$scene.lib
+}

@@ -1,0 +1,143 @@
+# LIBRARIES
+# The cells of the platform and the macros, then each part's timing model.
+define_corners slow fast
+foreach scene {slow fast} {
+  foreach lib $::env([string toupper $scene]_LIB_FILES) {
+    read_liberty -corner $scene $lib
+  }
+  foreach part $::env(MTF_PARTS) {
+    read_liberty -corner $scene $::env(MTF_PART_DIR)/$part/model_$scene.lib
+  }
+}
+read_verilog $::env(MTF_GLUE)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+
+set report $::env(REPORTS_DIR)/join.rpt
+set out [open $report w]
+close $out
+
+# RESET SOURCES
+# Cut as in timing.tcl, whose models carry no arcs from the reset ports.
+set reset_ports [get_ports -quiet {rst_n presetn frame_rst_n}]
+set reset_cells [get_cells -quiet *reset_sync*]
+if {[llength $reset_ports]} {
+  set_disable_timing $reset_ports
+}
+if {[llength $reset_cells]} {
+  set_disable_timing $reset_cells
+}
+
+# PARTS
+set part_cells {}
+foreach part $::env(MTF_PARTS) {
+  foreach cell [get_cells -quiet -filter "ref_name == $part" *] {
+    lappend part_cells $cell
+  }
+}
+set part_names [lsort [lmap cell $part_cells {get_full_name $cell}]]
+puts "JOIN parts: [llength $part_cells] instances ([join $part_names {, }])"
+if {![llength $part_cells]} {
+  puts "VERDICT FAIL"
+  return
+}
+set part_clocks [get_pins -quiet -of_objects $part_cells -filter "direction == input && is_clock"]
+set part_inputs [get_pins -quiet -of_objects $part_cells -filter "direction == input"]
+
+proc path_text {path} {
+  format "%.3f ns, %s -> %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]
+}
+
+# PATHS BETWEEN PARTS
+# From a part's clock pin to an input pin of a part, at the slow corner for
+# setup and the fast corner for hold.
+set verdict PASS
+foreach {check delay scene} {setup max slow hold min fast} {
+  set paths [find_timing_paths -path_delay $delay -scenes $scene -from $part_clocks \
+    -to $part_inputs -group_path_count 1 -sort_by_slack]
+  if {![llength $paths]} {
+    puts "JOIN between parts, $check $scene: no paths"
+    set verdict FAIL
+    continue
+  }
+  set path [lindex $paths 0]
+  puts "JOIN between parts, $check $scene: worst slack [path_text $path]"
+  if {[get_property $path slack] < 0} {
+    set verdict FAIL
+  }
+  report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
+    -group_path_count 1 -fields {fanout cap slew} >> $report
+  report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
+    -group_path_count 50 -endpoint_path_count 1 -format end >> $report
+}
+
+# LOGIC AT BOTH ENDS
+# A path whose part output comes more than edge_delay after the clock and
+# whose part input needs more than edge_delay of setup has logic on both
+# sides of the boundary. The limit is about twice a flop's clock-to-output
+# delay with a buffer, at the slow corner.
+set edge_delay 1.0
+set period [get_property [get_clocks clk] period]
+set paths [find_timing_paths -path_delay max -scenes slow -from $part_clocks -to $part_inputs \
+  -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+set out [open $report a]
+puts $out "\nPaths between parts at the slow corner, worst per endpoint (ns)"
+puts $out [format "%-8s %-8s %-8s %-8s %-5s %s" slack output glue setup both "start -> end"]
+set both 0
+foreach path $paths {
+  set points [get_property $path points]
+  set leave [get_property [lindex $points 0] arrival]
+  set arrive [get_property [lindex $points end] arrival]
+  set slack [get_property $path slack]
+  set setup [expr {$period - $arrive - $slack}]
+  set mark [expr {$leave > $edge_delay && $setup > $edge_delay ? "yes" : "no"}]
+  if {$mark == "yes"} {
+    incr both
+    if {$both <= 10} {
+      puts [format "JOIN both ends: slack %.3f ns, output %.3f ns, glue %.3f ns, setup %.3f ns, %s -> %s" \
+        $slack $leave [expr {$arrive - $leave}] $setup \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  puts $out [format "%-8.3f %-8.3f %-8.3f %-8.3f %-5s %s -> %s" $slack $leave [expr {$arrive - $leave}] \
+    $setup $mark [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+close $out
+puts "JOIN both ends: $both of [llength $paths] part input pins have logic at both ends of their worst path"
+
+# WHOLE DESIGN
+# Every path of the glue with its parts, top-level ports included.
+foreach {check delay scene} {setup max slow hold min fast} {
+  set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 -sort_by_slack]
+  if {[llength $paths]} {
+    puts "JOIN all paths, $check $scene: worst slack [path_text [lindex $paths 0]]"
+  }
+}
+
+# WATCHED INPUTS
+# Part inputs named in MTF_WATCH, each with its worst setup path in full.
+foreach pattern [expr {[info exists ::env(MTF_WATCH)] ? $::env(MTF_WATCH) : {}}] {
+  set pins [get_pins -quiet $pattern]
+  if {![llength $pins]} {
+    puts "JOIN watch $pattern: no such pin"
+    set verdict FAIL
+    continue
+  }
+  set paths [find_timing_paths -path_delay max -scenes slow -to $pins -group_path_count 1 \
+    -sort_by_slack]
+  if {![llength $paths]} {
+    puts "JOIN watch $pattern: no paths"
+    continue
+  }
+  puts "JOIN watch $pattern, setup slow: worst slack [path_text [lindex $paths 0]]"
+  report_checks -path_delay max -scenes slow -to $pins -group_path_count 1 \
+    -fields {fanout cap slew} >> $report
+}
+
+# TIMING MODELS
+foreach scene {slow fast} {
+  write_timing_model -scene $scene -library_name $::env(DESIGN_NAME)_$scene \
+    -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/model_$scene.lib
+}
+puts "VERDICT $verdict"
