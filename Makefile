@@ -359,10 +359,14 @@ PNR_STAGE ?=
 
 PNR_PIECES.mtf_rz_filter := mtf_rz_seed mtf_rz_filter
 PNR_SHELLS.mtf_rz_filter := mtf_rz_seed
-PNR_PIECES.mtf_kf := mtf_kf mtf_kf_engine mtf_kf_prep mtf_kf_recip mtf_kf_update
+PNR_KF_STAGES := mtf_kf_view_product mtf_kf_view_numerator mtf_kf_view_residual \
+  mtf_kf_view_gain mtf_kf_view_state
+PNR_PIECES.mtf_kf := mtf_kf mtf_kf_engine mtf_kf_prep mtf_kf_recip mtf_kf_update mtf_kf_view \
+  $(PNR_KF_STAGES)
 PNR_SHELLS.mtf_kf := mtf_kf_engine mtf_kf_prep mtf_kf_recip
 PNR_SHELLS.mtf_kf_engine := mtf_kf_update
-PNR_SHELLS.mtf_kf_update := mtf_kf_recip
+PNR_SHELLS.mtf_kf_update := mtf_kf_view mtf_kf_recip
+PNR_SHELLS.mtf_kf_view := $(PNR_KF_STAGES)
 PNR_RUNS := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PIECES.$(unit)),$(unit)))
 
 .PHONY: pnr
