@@ -49,27 +49,43 @@ proc path_text {path} {
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]
 }
 
-# PATHS BETWEEN PARTS
-# From a part's clock pin to an input pin of a part, at the slow corner for
-# setup and the fast corner for hold.
+# PATHS AT PARTS
+# Part to part through the glue, then every path that starts or ends at a
+# part, at the slow corner for setup and the fast corner for hold. The verdict
+# takes the second, which holds the paths between the glue and its parts.
 set verdict PASS
 foreach {check delay scene} {setup max slow hold min fast} {
-  set paths [find_timing_paths -path_delay $delay -scenes $scene -from $part_clocks \
+  set between [find_timing_paths -path_delay $delay -scenes $scene -from $part_clocks \
     -to $part_inputs -group_path_count 1 -sort_by_slack]
-  if {![llength $paths]} {
-    puts "JOIN between parts, $check $scene: no paths"
+  if {[llength $between]} {
+    puts "JOIN part to part, $check $scene: worst slack [path_text [lindex $between 0]]"
+    report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
+      -group_path_count 1 -fields {fanout cap slew} >> $report
+    report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
+      -group_path_count 50 -endpoint_path_count 1 -format end >> $report
+  } else {
+    puts "JOIN part to part, $check $scene: no paths"
+  }
+  # Each search frees the paths of the one before, so only text is kept.
+  set found {}
+  foreach {from to} [list -from $part_clocks -to $part_inputs] {
+    set paths [find_timing_paths -path_delay $delay -scenes $scene $from $to \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $paths]} {
+      set path [lindex $paths 0]
+      lappend found [list [get_property $path slack] [path_text $path]]
+    }
+  }
+  if {![llength $found]} {
+    puts "JOIN at parts, $check $scene: no paths"
     set verdict FAIL
     continue
   }
-  set path [lindex $paths 0]
-  puts "JOIN between parts, $check $scene: worst slack [path_text $path]"
-  if {[get_property $path slack] < 0} {
+  lassign [lindex [lsort -real -index 0 $found] 0] slack text
+  puts "JOIN at parts, $check $scene: worst slack $text"
+  if {$slack < 0} {
     set verdict FAIL
   }
-  report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
-    -group_path_count 1 -fields {fanout cap slew} >> $report
-  report_checks -path_delay $delay -scenes $scene -from $part_clocks -to $part_inputs \
-    -group_path_count 50 -endpoint_path_count 1 -format end >> $report
 }
 
 # LOGIC AT BOTH ENDS
