@@ -359,16 +359,16 @@ PNR_STAGE ?=
 
 PNR_PIECES.mtf_rz_filter := mtf_rz_seed mtf_rz_filter
 PNR_SHELLS.mtf_rz_filter := mtf_rz_seed
-# A piece is built with the default parameters of its module, so the r-z
-# copies of the view stages that take VAR_SHIFT are not laid out on their own.
+# mtf_kf_view is only wiring between its stages, so it stays in
+# mtf_kf_update. A piece is built with the default parameters of its module,
+# so the r-z copies of the view stages that take VAR_SHIFT are not laid out on
+# their own.
 PNR_KF_STAGES := mtf_kf_view_product mtf_kf_view_numerator mtf_kf_view_residual \
   mtf_kf_view_gain mtf_kf_view_state
-PNR_PIECES.mtf_kf := mtf_kf mtf_kf_engine mtf_kf_prep mtf_kf_recip mtf_kf_update mtf_kf_view \
-  $(PNR_KF_STAGES)
+PNR_PIECES.mtf_kf := mtf_kf mtf_kf_engine mtf_kf_prep mtf_kf_recip mtf_kf_update $(PNR_KF_STAGES)
 PNR_SHELLS.mtf_kf := mtf_kf_engine mtf_kf_prep mtf_kf_recip
 PNR_SHELLS.mtf_kf_engine := mtf_kf_update
-PNR_SHELLS.mtf_kf_update := mtf_kf_view mtf_kf_recip
-PNR_SHELLS.mtf_kf_view := $(PNR_KF_STAGES)
+PNR_SHELLS.mtf_kf_update := mtf_kf_recip $(PNR_KF_STAGES)
 PNR_RUNS := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PIECES.$(unit)),$(unit)))
 
 .PHONY: pnr

@@ -2,8 +2,11 @@
 # Each instance of a module in SYNTH_BLACKBOXES leaves the design, and the
 # nets on its pins become ports of the piece, named after the instance and
 # the pin. Its clock pin is dropped, because the piece's clock port feeds it.
+# The piece is flattened first, so that a shell may sit below a module that
+# is not one.
 set top $::env(DESIGN_NAME)
 set list $::env(RESULTS_DIR)/shells.lst
+flatten
 foreach module $::env(SYNTH_BLACKBOXES) {
   tee -q -o $list select -list $top/t:$module
   set file [open $list]
