@@ -16,6 +16,15 @@ set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
+
+# The geometry write data runs from a flop in mtf_regs to the SRAM data pins
+# of mtf_stub_fmt with no logic between, 0.27 ns after the clock at the fast
+# corner when the top is timed from the unit models. Its minimum delay is set
+# below that, so the hold repair of mtf_stub_fmt covers the path.
+set geo_data [get_ports -quiet geo_wdata*]
+if {[llength $geo_data] > 0} {
+  set_input_delay -min 0.25 -clock clk $geo_data
+}
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
