@@ -50,6 +50,13 @@ module mtf_link_rx_event_chk (
   logic grid_ok;
   logic grid_ok_now;
   logic [ID_W-1:0] lane0_id[2];
+  logic [ID_W-1:0] window_id[2];  // first header IDs of each window
+  logic [1:0] window_any;
+  logic [1:0] window_agree;  // every header of the window carries the same IDs
+  logic header_slot;  // slot parity of this cycle's headers
+  logic [ID_W-1:0] first_id_next;
+  logic any_next;
+  logic agree_next;
   logic in_window;
   logic early;
 
@@ -90,6 +97,42 @@ module mtf_link_rx_event_chk (
       else seen <= seen | header_in;
     end
     if (header_in[0]) lane0_id[early ? !slot[0] : slot[0]] <= s_axis_tdata[HDR_EVENT_LSB+:ID_W];
+  end
+
+  // IDS OF A WINDOW
+  // The close carries the majority IDs of its window, lane 0 winning a tie,
+  // so the lane 0 check below holds only where no lane disagrees.
+  assign header_slot = early ? !slot[0] : slot[0];
+
+  always_comb begin
+    any_next = window_any[header_slot];
+    first_id_next = window_id[header_slot];
+    agree_next = window_agree[header_slot];
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      if (header_in[lane]) begin
+        if (!any_next) begin
+          any_next = 1'b1;
+          first_id_next = s_axis_tdata[lane*LANE_DATA_W+HDR_EVENT_LSB+:ID_W];
+        end else if (s_axis_tdata[lane*LANE_DATA_W+HDR_EVENT_LSB+:ID_W] != first_id_next) begin
+          agree_next = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_any <= '0;
+      window_agree <= '1;
+    end else begin
+      window_any[header_slot] <= any_next;
+      window_agree[header_slot] <= agree_next;
+      if (locked && phase == EVENT_PERIOD - SKEW_MAX - 1) begin
+        window_any[!slot[0]] <= 1'b0;
+        window_agree[!slot[0]] <= 1'b1;
+      end
+    end
+    window_id[header_slot] <= first_id_next;
   end
 
   // STARTS
@@ -156,7 +199,8 @@ module mtf_link_rx_event_chk (
 
   close_ids_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grid_ok && close_valid |-> {close_bunch_id, close_event_id} == lane0_id[!slot[0]])
+      grid_ok && close_valid && window_agree[!slot[0]] |->
+      {close_bunch_id, close_event_id} == lane0_id[!slot[0]])
   else $error("close IDs are not those of the lane 0 header");
 
 endmodule

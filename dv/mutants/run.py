@@ -89,7 +89,7 @@ def copy_tree(name, root=ROOT):
     shutil.rmtree(os.path.join(work, "rtl"), ignore_errors=True)
     os.makedirs(work, exist_ok=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
-    for link in ("dv", "syn"):
+    for link in ("dv", "syn", "formal"):
         path = os.path.join(work, link)
         if not os.path.islink(path):
             os.symlink(os.path.relpath(link, work), path)
@@ -272,7 +272,7 @@ def plant_shared(rows):
         if not os.path.exists(target) or read_lines(target) != text.split("\n"):
             with open(target, "w", encoding="utf-8") as source:
                 source.write(text)
-    for link in ("dv", "syn"):
+    for link in ("dv", "syn", "formal"):
         if not os.path.islink(os.path.join(work, link)):
             os.symlink(os.path.relpath(link, work), os.path.join(work, link))
     return work, refused
