@@ -1,0 +1,131 @@
+Martigny-TF implementation
+==========================
+
+The block is built for IHP SG13G2 with the stock OpenROAD flow, one clock of
+80 MHz (12.5 ns) and a slow (1.08 V, 125 C) and a fast (1.32 V, -40 C)
+corner. Every synthesis and layout run reads the one ``syn/config.mk`` and the
+one ``syn/constraint.sdc``. The README holds the tables of results. This note
+gives the method behind them and what each run left out.
+
+Constraints
+-----------
+
+Every unit port is taken to be registered at its far end, in a neighbour on
+the same clock. The neighbour gets 30 % of the period on each side, so every
+unit input and output is timed against 3.75 ns. The minimum delays are 0.5 ns
+on inputs and 0.2 ns on outputs.
+
+- The geometry write data (``geo_wdata``) of ``mtf_stub_fmt`` has a minimum
+  input delay of 0.25 ns. It runs from a flop in ``mtf_regs`` straight to the
+  SRAM data pins and arrives 0.27 ns after the clock at the fast corner,
+  which missed hold by 0.11 ns against the common 0.5 ns when the top was
+  timed from unit models.
+- At the top the reset ports only assert the synchronizers, so they are false
+  paths there. Inside a unit the reset is an ordinary synchronous input.
+
+Synthesis
+---------
+
+``make synth SYNTH_TOP=<unit>`` synthesizes one unit at full size and times
+its data pins at the slow corner before placement, without wire parasitics.
+Cells and area are counted after the timing step has replaced the synthesis
+buffers with its own repair.
+
+- ``mtf_ht`` and ``mtf_kf`` are joined from part netlists, because a flat run
+  of either does not fit in 24 GB. ``mtf_kf`` was timed with its glue and
+  engine 0 linked and the other seven engines as port shells, and its totals
+  add eight times the engine.
+- Of ``mtf_kf``, the glue holds 84,113 cells and each engine 217,005. The
+  worst path runs from the glue's ``st_pair_reg`` into the r-z update of
+  engine 0.
+- The worst path of ``mtf_ht`` is in the readout's window block
+  (``step_reg`` to ``build_shift_reg``), and that of ``mtf_rz_filter`` is the
+  slope product.
+- The figures of ``mtf_kf`` and ``mtf_track_sel`` were measured before the
+  Kalman update was split into its stage modules and before the unreached
+  handoff path of track selection was removed. The split keeps the logic and
+  the removal only takes logic away, but neither unit has been synthesized
+  again at full size since.
+
+The ``mtf_top`` line of the README table is the sum of the units. Its joined
+netlist would hold about 3.5 million cells and does not fit in memory.
+
+Timing between units
+--------------------
+
+Every unit run also writes a Liberty model of its port timing at both corners
+(OpenSTA ``write_timing_model``). ``make synth SYNTH_TOP=mtf_top`` then times
+the top glue with each unit as its model cell (``SYNTH_JOIN=models``), setup
+at the slow corner and hold at the fast one, with an ideal clock. The model of
+``mtf_kf`` is made from its glue and the engine model, and that of ``mtf_ht``
+from its glue and the array and readout models. The glue inside these two
+models is not repaired, so their figures are pessimistic.
+
+So far this has run only at the small size (``make synth SYNTH_TOP=mtf_top
+SYNTH_SIZE=small``). The full-size engine did not finish in the time we had.
+Only ``mtf_regs`` and ``mtf_ht_readout`` have full-size models, and a
+two-cell netlist of them gave +6.00 ns on ``cfg_r_nom``.
+
+- The worst setup path between units is ``u_rz_filter/m_job_tag`` to
+  ``u_kf/s_job_tag`` at +0.48 ns. Its driver is ``job_tag_reg``, a flop. With
+  the glue of ``mtf_kf`` repaired as in its own run, the same input has
+  +1.27 ns against the assumed 3.75 ns.
+- The only hold miss was ``geo_wdata`` (-0.11 ns, 96 bits), now covered by
+  the constraint above. The top has not been timed again with a
+  ``mtf_stub_fmt`` model built under it.
+- ``cfg_r_nom`` into ``mtf_ht`` comes from ``r_nom_reg`` in ``mtf_regs`` and
+  has +6.15 ns at the small size.
+- Inside ``mtf_kf``, the engine ``start`` input has logic on both sides of
+  the boundary (the glue's compare after ``st_valid_reg`` and ``st_pair_reg``
+  and the engine's own decode), with +0.81 ns against the assumed delay. It is
+  the one path that should be registered at the boundary. It has not been
+  changed, because one more register moves every fit start by a cycle.
+
+Layout
+------
+
+``make pnr`` lays out each unit at the small size (``MTF_SMALL``). The small
+top is far past what routes here, because its two Kalman engines hold most of
+its cells. A unit passes when every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner
+(``syn/check_layout.py``).
+
+- Antenna diodes are added with a 30 % ratio margin after global routing
+  (``syn/antenna.tcl``). Without the margin the router's own antenna repair
+  sent ``mtf_track_sel`` back to detailed routing round after round.
+- ``mtf_ht`` is placed at a utilization of 28 % and a density of 0.48. At the
+  common 35 % and 0.60 its detailed routing still had 2,875 violations after
+  three passes.
+- ``mtf_stub_fmt`` is the one unit with SRAM macros at this size. Its eight
+  64x64 tiles sit in rows of two whose pin edges face two logic bands
+  (``syn/macro_rows.tcl``), with a blockage over each row, pins beside the
+  bands and TopMetal1 open for signals. No x position puts every Metal2 pin of
+  the tile on a Metal2 track, because the pins do not follow the 0.42 um
+  pitch. The tiles start 0.25 um past a track, which puts a track through 225
+  of the 342 signal pins (214 at the position of the earlier runs).
+
+Units in pieces
+~~~~~~~~~~~~~~~
+
+``mtf_rz_filter`` (about 152,000 cells at the small size) and ``mtf_kf`` (two
+engines of about 217,000) are laid out along their module hierarchy, in
+pieces of at most about 45,000 cells. A piece is one module laid out alone.
+Its children (``PNR_SHELLS.<piece>``) are read as black boxes through the
+flow's ``SYNTH_BLACKBOXES``, and ``syn/shells.tcl`` removes their instances
+and turns the nets on their pins into ports, so the paths into a child are
+timed against the port delays of the SDC.
+
+The Kalman update was split for this into ``mtf_kf_update`` (shared pipeline
+and output), ``mtf_kf_view`` (one view, wiring only) and five stage modules,
+each bounded by pipeline registers. ``mtf_kf_view`` has no cells of its own,
+so it stays inside the ``mtf_kf_update`` piece. A piece is built with the
+default parameters of its module, so the r-z copies of the two stages that
+take ``VAR_SHIFT`` are not laid out on their own.
+
+Gate level
+----------
+
+``make gate`` runs the small top in Icarus from unknown flop values on a
+netlist joined from unit netlists, after the synthesis buffers have been
+mapped to plain connections in Yosys. The benches and their results are in
+the gate-level section of ``doc/verification.rst``.
