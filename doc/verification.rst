@@ -691,8 +691,9 @@ parsed, and when a cover point of ``dv/checkers/`` was never hit.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage-data`` over every check of
-``make test``, the unit benches included.
+The figures below are from ``make coverage`` in the last ``.ci/run``, over
+every check of ``make test`` but ``top/lane_id_mismatch``, which failed there
+on a checker slip fixed since (the README gives the run).
 
 .. list-table::
    :header-rows: 1
@@ -764,10 +765,40 @@ The figures below are from ``make coverage-data`` over every check of
      - 0 of 0
      - -
    * - ``mtf_kf_update``
-     - 271 of 271
+     - 19 of 19
      - 100.0
-     - 42 of 44
-     - 95.5
+     - 2 of 2
+     - 100.0
+   * - ``mtf_kf_update_func``
+     - 59 of 59
+     - 100.0
+     - 14 of 16
+     - 87.5
+   * - ``mtf_kf_view_gain``
+     - 57 of 57
+     - 100.0
+     - 0 of 0
+     - -
+   * - ``mtf_kf_view_numerator``
+     - 38 of 38
+     - 100.0
+     - 4 of 4
+     - 100.0
+   * - ``mtf_kf_view_product``
+     - 34 of 34
+     - 100.0
+     - 0 of 0
+     - -
+   * - ``mtf_kf_view_residual``
+     - 61 of 61
+     - 100.0
+     - 2 of 2
+     - 100.0
+   * - ``mtf_kf_view_state``
+     - 33 of 33
+     - 100.0
+     - 20 of 20
+     - 100.0
    * - ``mtf_link_lane``
      - 138 of 138
      - 100.0
@@ -864,16 +895,18 @@ The figures below are from ``make coverage-data`` over every check of
      - 8 of 8
      - 100.0
    * - Total
-     - 2,757 of 2,762
+     - 2,787 of 2,792
      - 99.8
      - 671 of 682
      - 98.4
 
-Every design file with procedural code reaches 90 % of lines and branches.
+Every design file with procedural code reaches 90 % of lines and branches,
+except the branches of the shared functions of the Kalman update
+(``mtf_kf_update_func.vh``, 87.5 %), whose two missed branches follow.
 The points below are not reached by any test. Where a reason is given, it
 comes from reading the RTL, and the others have not been analysed:
 
-- ``mtf_kf_update`` (2 branches): both arms of the clamp taken when a
+- ``mtf_kf_update_func.vh`` (2 branches, in ``shift_clamp``): both arms of the clamp taken when a
   left shift overflows, on the line of mutant M11. ``mutants/sby/M11``
   proves that no call of ``shift_clamp`` takes them while ``D`` of the input
   state is at most 1.5 times its seed (see `Mutants`_), and ``a_shift_fits``
@@ -1693,10 +1726,12 @@ Known failures and limits
   the first header in the time-out. Its output-side properties are
   therefore only as strong as those guarantees, and the composition is
   not a decided proof until they are.
-- ``trailer_follows`` of ``event_once`` needs a guarantee that the
-  ``mtf_out`` contract does not state yet: with ``tready`` high since reset
-  no track beyond the header's track count. With it added to a copy of the
-  contract the top proof passes.
+- ``trailer_follows`` of ``event_once`` needs the guarantee
+  ``track_within_count`` of the ``mtf_out`` contract (with ``tready`` high
+  since reset, no track beyond the header's track count). It sits in the
+  undecided ``timing`` task, so ``make formal/event_once`` passes its own
+  step (k-induction of depth 3) on a guarantee that is checked only in
+  simulation.
 - ``event_once`` resets only at power-up and keeps the slot timer locked
   (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
   header).
