@@ -24,8 +24,9 @@ The design is hand-written Verilog-2005 in `rtl/` (file list
 `rtl/mtf_top.f`), with assertions in bound SystemVerilog checkers in
 `dv/checkers/`. The ports, formats and registers are specified in
 `doc/interface.rst`, the units, schedule and arithmetic in
-`doc/architecture.rst`, and the tests in `doc/verification.rst`. Software sees
-the block through `sw/mtf_regs.h`.
+`doc/architecture.rst`, the tests and proofs in `doc/verification.rst`, and
+synthesis, timing and layout in `doc/implementation.rst`. Software sees the
+block through `sw/mtf_regs.h`.
 
 ## Features
 
@@ -50,7 +51,9 @@ the block through `sw/mtf_regs.h`.
   2 lanes, one per layer, a 4 x 8 array, 4 candidates and 2 engines, which
   runs the whole chain for the proofs and the layout.
 - A bound assertion on every two-port RAM that no read and write of one
-  address fall in the same cycle.
+  address fall in the same cycle, and a contract on the event markers of
+  every unit on the event path, proven on the unit and bound into every
+  simulation.
 - A NumPy toy detector (`model/toysim.py`), a bit-accurate transaction-level
   model (`model/mtf_model.py`) and a double-precision Kalman fit for
   comparison (`model/compare.py`).
@@ -70,13 +73,24 @@ NumPy, SymbiYosys, eqy and the solvers that the proofs name), installs ccache
 if it can, runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed below.
-Its last run on a clean clone of this tree took 53 minutes with six jobs
-(`CI_JOBS=6`) and printed `115 passed, 0 failed` with two known failures,
-while six layouts and two syntheses held the machine's load average between
-15 and 20 (test 31 min, formal 45 min beside the others, mutants 21 min). A
-run pinned to two cores (`taskset -c 6,7`) on an earlier tree, before the
-reset of the RAM read register and the path fix of the M24 proof, took 81
-minutes at a load near 18 and failed only on that path.
+
+Its last run on a clean clone of this tree, with six jobs (`CI_JOBS=6`)
+beside two layouts, took 58 minutes (test 12 min, formal 58 min beside the
+rest) and printed `95 passed, 33 failed` with two known failures. The
+failures came from two slips, both fixed after the run:
+
+- `top/lane_id_mismatch` failed on the close-ID check of the lane contract,
+  which compared the close IDs with lane 0's header even where lane 0 lost
+  the majority vote. Its missing data then failed `coverage/data`.
+- The mutant copies of the tree did not link `formal/`, where the bound
+  contracts live, so the shared benches did not build and the 30 rows had
+  no verdict.
+
+On the fixed tree the ten lane cases (`make top/<case>` for
+`lane_id_mismatch`, `lane_id_tie`, `skew8`, `skew9`, `late_lane_50`,
+`missing_lane_phase`, `crc_error`, `relock_traffic`, `lane_errors` and
+`single_muon`) pass, and `make mutants` in a clean clone passes all 35 of
+its checks in about 20 minutes. `.ci/run` has not been run again whole.
 
 The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
 `make pnr`, `make gate` and `make gate-rtl`.
@@ -100,83 +114,51 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.4 % of lines (2,767 of 2,783), 97.6 % of branches (685 of 702), 43 of 43 cover points hit | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,787 of 2,792), 98.4 % of branches (671 of 682), 43 of 43 cover points hit | at least 90 % each | `make coverage` in the last `.ci/run`, without the data of `top/lane_id_mismatch` (see Use) |
 
 The accuracy and efficiency runs ran the bench binary that `make test`
 builds on this tree, with the arguments of its `fit_accuracy` rule, and then
-`model/compare.py`.
+`model/compare.py`. The 10,000-muon run needs `RUN_TIMEOUT=2400` on a loaded
+machine. Both runs were repeated after the Kalman update was split into its
+stage modules, and the 2,000-event run also after the track selection
+handoff path was removed. They gave the same figures and 0 differences
+against the model.
 
-Coverage per unit, from `make coverage` in the last CI run (units without
-procedural code are left out):
-
-| Unit | Lines | Branches |
-|---|---|---|
-| `mtf_crc16_64` | 6 of 6 (100.0 %) | none |
-| `mtf_ht_array` | 104 of 104 (100.0 %) | 10 of 10 (100.0 %) |
-| `mtf_ht_rank` | 186 of 186 (100.0 %) | 40 of 40 (100.0 %) |
-| `mtf_ht_readout` | 106 of 106 (100.0 %) | 18 of 18 (100.0 %) |
-| `mtf_ht_window` | 70 of 70 (100.0 %) | 11 of 12 (91.7 %) |
-| `mtf_kf` | 160 of 160 (100.0 %) | 63 of 64 (98.4 %) |
-| `mtf_kf_engine` | 104 of 104 (100.0 %) | 26 of 26 (100.0 %) |
-| `mtf_kf_prep` | 40 of 40 (100.0 %) | 12 of 12 (100.0 %) |
-| `mtf_kf_recip` | 30 of 30 (100.0 %) | 6 of 6 (100.0 %) |
-| `mtf_kf_recip_table` | 261 of 261 (100.0 %) | none |
-| `mtf_kf_update` | 271 of 271 (100.0 %) | 42 of 44 (95.5 %) |
-| `mtf_link_lane` | 138 of 138 (100.0 %) | 43 of 46 (93.5 %) |
-| `mtf_link_rx` | 127 of 127 (100.0 %) | 40 of 40 (100.0 %) |
-| `mtf_out` | 170 of 170 (100.0 %) | 72 of 72 (100.0 %) |
-| `mtf_ram_1p` | 6 of 6 (100.0 %) | 4 of 4 (100.0 %) |
-| `mtf_ram_1r1w` | 8 of 8 (100.0 %) | 4 of 4 (100.0 %) |
-| `mtf_regs` | 133 of 133 (100.0 %) | 36 of 36 (100.0 %) |
-| `mtf_regs_stat` | 54 of 54 (100.0 %) | 12 of 12 (100.0 %) |
-| `mtf_reset_sync` | 5 of 5 (100.0 %) | 2 of 2 (100.0 %) |
-| `mtf_rz_filter` | 102 of 102 (100.0 %) | 12 of 12 (100.0 %) |
-| `mtf_rz_seed` | 71 of 71 (100.0 %) | 10 of 10 (100.0 %) |
-| `mtf_stub_buf` | 172 of 175 (98.3 %) | 55 of 58 (94.8 %) |
-| `mtf_stub_collect` | 82 of 84 (97.6 %) | 22 of 22 (100.0 %) |
-| `mtf_stub_collect_cand` | 39 of 39 (100.0 %) | 16 of 16 (100.0 %) |
-| `mtf_stub_fmt` | 138 of 138 (100.0 %) | 31 of 32 (96.9 %) |
-| `mtf_track_sel` | 83 of 83 (100.0 %) | 51 of 54 (94.4 %) |
-| `mtf_track_sel_cmp` | 78 of 89 (87.6 %) | 39 of 42 (92.9 %) |
-| `mtf_track_sel_rank` | 23 of 23 (100.0 %) | 8 of 8 (100.0 %) |
+Coverage per unit and the points that no test reaches are in
+`doc/verification.rst`.
 
 ## Formal proofs
 
-The proofs run at the small configuration (`make formal`, properties, cuts,
-invariants and depths in `doc/verification.rst`). Times are wall times of
-`make formal/<proof>` on the shared 8-core machine with other jobs running.
+The proofs run at the small configuration (`make formal`). Their
+properties, cuts, invariants and depths are in `doc/verification.rst`. Times
+are wall times on the shared 8-core machine with other jobs running.
 
 | Proof | What | Mode, depth | Result | Measured by |
 |---|---|---|---|---|
-| `stub_buf_banks` | no stub-buffer bank owned by two stages | k-induction 4 | pass, 16 s | `make formal/stub_buf_banks` |
-| `kf_retire` | every fit issued to an engine retires exactly once, every event's fits | k-induction 3, three tasks, `mtf_kf_update` cut | pass, 3.0 to 3.8 min | `make formal/kf_retire` |
-| `ht_readout_once` | readout never emits a cell twice | k-induction 36, cell masks cut | pass, 3.4 to 4.4 min | `make formal/ht_readout_once` |
-| `event_once` | every event leaves exactly once, in order, on time, whole small top with the datapath cut | five tasks: abc pdr and k-induction 3 (7 of 14 assertions), bmc 300 (header order and timing) | not decided: 7 assertions proven in 3.5 min, the header checks reach steps 292 to 295 by the 20 min time-out | `make formal/event_once` |
-| `out_frames` | the same framing and timing on `mtf_out` alone | bmc 272 (`tready` high) and 240 (any `tready`) | pass, 5.6 min | `make formal/out_frames` |
+| `stub_buf_banks` | no stub-buffer bank owned by two stages | k-induction 4 | pass | `make formal/stub_buf_banks` |
+| `kf_retire` | every fit issued to an engine retires exactly once | k-induction 3, three tasks, `mtf_kf_update` cut | pass, 4 to 5.4 min | `make formal/kf_retire` |
+| `ht_readout_once` | readout never emits a cell twice | k-induction 36, cell masks cut | pass | `make formal/ht_readout_once` |
+| `contract_mtf_<unit>` | the event markers of one unit: which event, in order, once, at its fixed offset | abc pdr or k-induction 4 to 36 | pass for `stub_fmt`, `stub_buf`, `ht`, `link_rx`, `stub_collect`, `rz_filter`, `kf`, `track_sel` | `make formal/contract_mtf_<unit>` |
+| `contract_mtf_link_rx_ids` | each close carries the lane 0 header IDs of its slot | abc pdr | not decided by the time-out | `make formal/contract_mtf_link_rx_ids` |
+| `contract_mtf_out` | framing (`frame`), header order (`order`), header time and complete frames (`timing`) | abc pdr, bmc 240, bmc 272 | `frame` passes, `order` and `timing` not decided by the time-out | `make formal/contract_mtf_out` |
+| `event_once` | every event leaves exactly once, in order, on time: the chain of contracts with every unit a black box | k-induction 3 | the composition step passes, but it rests on the two undecided contracts above | `make formal/event_once` |
+| `out_frames` | framing and header time of `mtf_out` alone | bmc 272 (`tready` high) and 240 (any `tready`) | pass | `make formal/out_frames` |
 
 ## Mutants
 
-`dv/mutants/table.rst` holds 30 deliberate test bugs. `make mutants` checks
-each row with Verilator's front end, plants the rows that build together in
-one copy of `rtl/` behind a select per row (`+mutant=<n>`), builds each bench
-once from that copy and runs each row's test with its select. The product
-RTL is never changed. Of the 30 rows, 22 are killed, 3 are proven equivalent
-with eqy (M01, M30, and M24 in the small configuration), 2 are waived with
-their reasons (M03, M28), 2 have left the table (M22, whose text is in no
-committed version of its file, and M25, which does not build) and 1 survives
-(M11, a known failure). `mutants/sby/M28` proves the premise of the M28
-waiver on the mutant. The target took 21 minutes in the last CI run, with
-six jobs and a cold compiler cache on the loaded machine.
+`dv/mutants/table.rst` holds 30 deliberate test bugs. `make mutants` plants
+them in a copy of `rtl/` behind a select per row and runs each row's test
+with its select. The product RTL is never changed. Of the 30 rows, 22 are
+killed, 4 are proven equivalent (M01, M30 and M24 with eqy, M24 in the small
+configuration only, and M11 with SymbiYosys under an asserted range of the
+Kalman determinant), 2 are waived with their reasons (M03, M28) and 2 have
+left the table (M22, whose line is gone, and M25, which does not build).
 
 ## Synthesis
 
-Synthesis for IHP SG13G2 at 80 MHz (`make synth SYNTH_TOP=<unit>`, slow
-corner, timing of data pins before placement and without wire parasitics).
-Cells and area are counted after the timing step has replaced the buffers of
-synthesis with its own repair. `mtf_ht` and `mtf_kf` are joined from part
-netlists, because a flat run of either does not fit in the machine's 24 GB.
-`mtf_kf` was timed with its glue and engine 0 linked and the other seven
-engines as port shells, and its totals add eight times the engine.
+Synthesis for IHP SG13G2 at 80 MHz at full size (`make synth
+SYNTH_TOP=<unit>`, slow corner, data pins timed before placement). The
+method and the worst paths are in `doc/implementation.rst`.
 
 | Unit | Cells | Flip-flops | Area (um^2) | SRAM macros | Worst reg-to-reg slack | Measured by |
 |---|---|---|---|---|---|---|
@@ -186,159 +168,145 @@ engines as port shells, and its totals add eight times the engine.
 | `mtf_ht` (array and readout joined) | 510,220 | 79,509 | 8,231,434 | 0 | +5.33 ns | `make synth SYNTH_TOP=mtf_ht` |
 | `mtf_stub_collect` | 465,335 | 76,686 | 7,532,971 | 0 | +7.90 ns | `make synth SYNTH_TOP=mtf_stub_collect` |
 | `mtf_rz_filter` | 377,875 | 29,793 | 5,060,539 | 0 | +4.71 ns | `make synth SYNTH_TOP=mtf_rz_filter` |
-| `mtf_kf` (glue and eight engines) | 1,820,153 | 198,266 | 28,797,521 | 0 | +3.60 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` |
-| `mtf_track_sel` | 145,259 | 26,399 | 2,674,037 | 0 | +5.48 ns | `make synth SYNTH_TOP=mtf_track_sel` |
+| `mtf_kf` (glue and eight engines) | 1,820,153 | 198,266 | 28,797,521 | 0 | +3.60 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'`, before the split of the update |
+| `mtf_track_sel` | 145,259 | 26,399 | 2,674,037 | 0 | +5.48 ns | `make synth SYNTH_TOP=mtf_track_sel`, before the removal of the handoff path |
 | `mtf_out` | 9,034 | 2,760 | 246,659 | 0 | +9.47 ns | `make synth SYNTH_TOP=mtf_out` |
 | `mtf_regs` | 34,985 | 8,012 | 756,726 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
 | `mtf_top`, sum of the ten units | 3,502,287 | 439,360 | 55,659,750 and 5,066,885 of macros | 92 | +3.60 ns | the runs above |
 
-Of `mtf_kf`, the glue holds 84,113 cells, 9,226 flip-flops and 1,444,977 um^2
-(+4.02 ns), and each engine 217,005 cells, 23,630 flip-flops and
-3,419,068 um^2. The worst path runs from the glue's `st_pair_reg` into the
-r-z update of engine 0, and the engine's `start` input has +3.83 ns from the
-glue's `st_valid_reg`. The worst path of `mtf_ht` is in the readout's window block
-(`step_reg` to `build_shift_reg`), and that of `mtf_rz_filter` is the slope
-product. The r-z filter figure is after the area change that
-took it from 404,868 to 377,875 cells (`doc/architecture.rst`, Area).
+## Timing between units
 
-The units were run one at a time, so the `mtf_top` figure is their sum. No
-run of `mtf_top` as one design has been made. Its joined netlist would hold
-about 3.5 million cells, twice the `mtf_kf` join that is already timed with
-seven engines as port shells because the whole of it does not fit. So the
-paths between units are not timed as such. Every unit output is timed
-against an assumed output delay of 3.75 ns and every unit input against an
-assumed input delay of 3.75 ns, which does not bound a path that is long on
-both sides.
+The top glue was timed with every unit as its extracted timing model, at the
+small size only (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`, ideal
+clock).
 
-## Layout and gate level
+| Check | Worst slack | Path |
+|---|---|---|
+| Setup, slow corner | +0.48 ns | `u_rz_filter/m_job_tag` (a flop) to `u_kf/s_job_tag` |
+| Hold, fast corner | -0.11 ns, since covered by a constraint that has not been timed again | `u_regs/geo_wdata` to the SRAM data pins of `u_stub_fmt` |
+| Setup into `mtf_ht`, `cfg_r_nom` | +6.15 ns | `r_nom_reg` of `u_regs` |
+
+## Layout
 
 `make pnr` lays out each unit at the small configuration (`MTF_SMALL`) from
-the one `syn/config.mk` and `syn/constraint.sdc`, because the small top is
-far past 40,000 cells (its joined netlist holds about 1.06 million cells
-with the synthesis buffers, most of them in the two Kalman engines). A unit
-passes when every net is routed, the router reports no DRC violation and no
-setup or hold slack is negative at the slow and fast corners. `mtf_stub_fmt`, the one unit with SRAM macros at this size, has a
-floorplan of its own in the same config (macro rows facing two logic bands,
-`syn/macro_rows.tcl`).
+the one `syn/config.mk` and `syn/constraint.sdc`, and the two largest units
+in pieces of at most about 45,000 cells along their module hierarchy. A unit
+or piece passes when every net is routed, the router reports no DRC
+violation and no setup or hold slack is negative at the slow and fast
+corners.
 
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `mtf_out` | 10,808 | 225,768 | 791 x 791 um | +4.05 / +4.62 ns | +0.28 / +0.19 ns | 10,904 nets, 0 DRC | pass | `make pnr/mtf_out` |
+| `mtf_out` | 10,808 | 225,768 | 791 x 791 um | +4.05 / +4.62 ns | +0.28 / +0.19 ns | 10,904 nets, 0 DRC | pass, 42 min | `make pnr/mtf_out` |
 | `mtf_link_rx` | 9,671 | 208,433 | 753 x 753 um | +3.51 / +4.73 ns | +0.34 / +0.19 ns | 9,710 nets, 0 DRC | pass, 101 min | `make pnr/mtf_link_rx` |
 | `mtf_stub_buf` | 9,844 | 211,826 | 763 x 763 um | +4.77 / +7.21 ns | +0.37 / +0.19 ns | 9,937 nets, 0 DRC | pass, 171 min | `make pnr/mtf_stub_buf` |
+| `mtf_ht` | 14,786 | 210,977 | 852 x 852 um | +1.82 / +6.09 ns | +0.39 / +0.17 ns | 14,862 nets, 0 DRC | pass, 141 min | `make pnr/mtf_ht` |
 | `mtf_stub_collect` | 24,055 | 422,245 | 1,023 x 1,023 um | +4.08 / +6.87 ns | +0.44 / +0.18 ns | 24,411 nets, 0 DRC | pass, 188 min | `make pnr/mtf_stub_collect` |
 | `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 204 min | `make pnr/mtf_regs` |
+| `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
-The other units have not passed (see the known issues), so `make pnr` fails.
-The `mtf_out` run stopped in its final report on a crash of OpenROAD's fanout
-count. The count was taken out of `syn/layout.tcl` and the report step was
-rerun on the routed design with the same command, so `make pnr/mtf_out` has
-not run end to end with the scripts as committed. The runs of `mtf_stub_buf`,
-`mtf_stub_collect` and `mtf_regs` were made with six layouts at once on the
-machine.
+`mtf_out`, `mtf_ht` and `mtf_track_sel` were laid out from this tree's
+scripts, `mtf_track_sel` on its RTL before the unreached handoff path was
+removed. The runs of
+`mtf_link_rx`, `mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` were made
+with an earlier config, before the antenna margin and the `mtf_ht` density
+were added, and their RTL has not changed since. Times are wall times on the
+shared machine. The method is in `doc/implementation.rst`.
 
-`make gate` builds the small-top netlist from unit netlists synthesized one
-at a time (`dv/gate/netlist.sh`) and runs it in Icarus from unknown flop
-values. `gate/tb_gate` passes: after reset every control output
-(`s_axis_tready`, `m_axis_tvalid`, `m_axis_tlast`, `pready`, `pslverr`,
-`irq`) is known for 200 cycles (about 371,000 cells simulated after buffer
-removal). `gate/tb_gate_case` replays three events of `small_full_load` on
-the netlist and passes: its 17 output beats equal the model's (10.8 minutes
-in Icarus). Both ran on netlists rebuilt after the reset of the RAM read
-register. `make gate-rtl
-GATE_EVENTS=200` runs the same benches on the RTL in Icarus, where both pass.
+Cells after synthesis of the pieces not laid out yet, from `make
+pnr/<piece> PNR_STAGE=synth`:
+
+| Piece | Children as port shells | Copies in the small top | Cells after synthesis |
+|---|---|---|---|
+| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,804 |
+| `mtf_rz_seed` | none | 16 | 9,706 |
+| `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 |
+| `mtf_kf_engine` | `mtf_kf_update` | 2 | 80,815 |
+| `mtf_kf_prep` | none | 2 | 7,917 |
+| `mtf_kf_recip` | none | 5 | 5,948 |
+| `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 |
+| `mtf_kf_view_product` | none | 4 | 27,745 |
+| `mtf_kf_view_numerator` | none | 4 | 12,533 |
+| `mtf_kf_view_residual` | none | 4 | 6,899 |
+| `mtf_kf_view_gain` | none | 4 | 30,383 |
+| `mtf_kf_view_state` | none | 4 | 15,219 |
+
+`make gate` runs the small top's netlist (1,059,321 cells, joined from unit
+netlists) in Icarus from unknown flop values, after the synthesis buffers
+are mapped to plain connections in Yosys. `gate/tb_gate` passes (every
+control output known after reset) and `gate/tb_gate_case` passes with the
+17 output beats of three `small_full_load` events equal to the model's.
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with
-its reason. This is not release 1.0, because `make pnr` does not pass.
+its reason. This is not release 1.0, because `make pnr` does not pass and
+`event_once` is not decided.
 
-- `make pnr` fails. Of the ten units at the small size, `mtf_out`,
-  `mtf_link_rx`, `mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` are
-  routed and pass.
-  - `mtf_stub_fmt` missed in three attempts. The first two stopped in global
-    routing with about 5,300 overflowed cells over the macros. The third,
-    with the macro rows of `syn/macro_rows.tcl` and TopMetal1 open for
-    signals, passed global routing with no overflow at +0.52 ns setup (slow)
-    and +0.18 ns hold (fast) slack, and still had 133 detailed-routing
-    violations, mostly on Metal4 and TopMetal1, in its ninth pass when it
-    was stopped. In one macro row about 125 pins of each tile lie off the
-    Metal2 routing grid, and the change of row position that would fix this
-    has not been built.
-  - `mtf_ht` (13,242 cells placed, +0.95 ns setup after global routing)
-    was still in detailed routing when the session ended, with 2,875
-    violations after its third pass (7,288 after the first).
-  - `mtf_track_sel` (22,442 cells placed, +1.26 ns setup after global
-    routing) reached no detailed-routing violation after its fifth pass, but
-    antenna repair (13, then 2 antenna nets) sent it back to the router
-    twice, and its last round had not ended when the session did, so the
-    final checks have not run.
-  - `mtf_rz_filter` has 152,213 cells at the small size (the synthesis step
-    of `make pnr/mtf_rz_filter`), and its layout was stopped in the
-    floorplan because it could not finish in the session. The small
-    `mtf_kf` (two engines of about 217,000 cells each after repair) is
-    likewise far past what routes here in a session, and neither has a
-    reduced size.
-  - At the load of this machine a unit of 10,000 to 24,000 cells took 1.7
-    to 3.2 hours.
-- `formal/event_once` is not decided. Its five tasks prove 7 of the 14
-  assertions unbounded (the framing, the trailer tags and the track cap),
-  but the header order and timing checks stall in bmc after step 292
-  (`tracked`) and step 295 (`order`), near where the first header can
-  leave, and the 20-minute time-out ends the proof, so it prints
-  `KNOWN-FAIL`. `formal/out_frames` proves the framing
-  and header timing on `mtf_out` alone.
-- `formal/out_frames` is bounded. Its depth of 272 with `tready` high holds
-  the frames of the first two events, and its depth of 240 with stalls holds
-  only the first event's frame.
-  `formal/ht_readout_once` cuts the cell masks, so the votes and pages of
-  the array are left to `unit/ht`. The invariants of `formal/kf_retire`
-  hold for one engine pair, so the full-size calendar has no proof.
-- `make mutants` prints `KNOWN-FAIL` for M11. Neither arm of the left-shift
-  clamp in `mtf_kf_update` is reached by a test. The positive arm was reached
-  only from random start values, until the read registers of the two-port
-  RAM wrapper gained their reset. A search of the model for the largest
-  gain terms that the formats allow does not reach it, so the clamp looks
-  unreachable, but this is not proven.
+- `make pnr` fails. Seven of the ten units pass at the small size (the
+  layout table). `mtf_track_sel` passed on its RTL before the unreached
+  handoff path was removed and has not been laid out again. `mtf_stub_fmt`
+  has not passed, and the pieces of `mtf_rz_filter` and `mtf_kf` have not
+  been laid out (next lines).
+- `mtf_stub_fmt` missed its layout in three attempts, the last with 133
+  detailed-routing violations in its ninth pass when it was stopped. The
+  tile position that puts the most macro pins on Metal2 tracks is now set
+  (`doc/implementation.rst`), but no run has been made with it.
+- No piece of `mtf_rz_filter` or `mtf_kf` has been laid out. The
+  `mtf_kf_engine` piece still holds about 90,000 instances at the floorplan,
+  because synthesis puts about 40,000 buffers on the read nets of its flop
+  RAMs. A piece takes the default parameters of its module, so the r-z copies
+  of the two view stages that take `VAR_SHIFT` are not laid out alone.
+- `formal/event_once` is not decided. Its composition step passes, but it
+  assumes the close IDs of `mtf_link_rx` and the `order` and `timing`
+  guarantees of `mtf_out` (among them `track_within_count`), which their own
+  proofs do not decide. It also applies one reset at power-up and keeps the
+  slot timer locked.
+- `formal/contract_mtf_link_rx_ids` and `formal/contract_mtf_out` (tasks
+  `order` and `timing`) end at their time-outs. Both stall where the first
+  header can leave, and the invariants that would make them inductive have
+  not been written.
+- The header's DROPPED count saturates at 255, so after 256 or more events
+  dropped in a row the next header's tag is not the last one plus one plus
+  DROPPED. The order properties make an exception at 255.
+- M11 is proven equivalent only under the assumed range of the stored
+  determinant D (at most 1.5 times its seed). The range is asserted in every
+  simulation (`a_d_range`), not proven.
 - M24 is proven equivalent in the small configuration only. At full size
   the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
   `dv/mutants/draw.py` on the committed files does not give them again.
-- `make synth` has not run `mtf_top` as one design, because its joined
-  netlist of about 3.5 million cells does not fit in 24 GB. The `mtf_top`
-  figure is the sum of the unit runs, and the paths between units are
-  covered only by each unit's assumed input and output delays of 3.75 ns.
-  Two inputs have thin margins against it: `s_job_tag` to `owed_reg` in
-  `mtf_kf` (+0.58 ns) and `cfg_r_nom` to `product_reg` in `mtf_ht`
-  (+2.52 ns). `mtf_stub_buf` at full size has -0.083 ns of hold into a
-  macro address pin at the fast corner with an ideal clock, before
-  clock-tree synthesis.
+- The paths between units are timed at the small size only. The full-size
+  `mtf_kf_engine` model was not built in the time. The `mtf_kf` and `mtf_ht`
+  models contain unrepaired glue, so their figures are pessimistic.
+- The engine `start` input of `mtf_kf` has logic on both sides of the
+  boundary (+0.81 ns against the assumed 3.75 ns) and is not registered,
+  because a register would move every fit start by one cycle.
+- The hold miss of `geo_wdata` into `mtf_stub_fmt` is covered by a minimum
+  input delay of 0.25 ns, but no timing run has been made under it.
+- `mtf_stub_buf` at full size misses hold after clock-tree synthesis
+  (-0.835 ns on macro data pins at the fast corner after hold repair stopped
+  at its buffer cap). The macros stacked in one column get a clock tree of
+  their own, far from their bank logic. A floorplan that keeps each macro
+  next to its bank has not been built.
+- The synthesis figures of `mtf_kf` and `mtf_track_sel` were measured before
+  the split of the Kalman update and the removal of the track selection
+  handoff path.
 - In the layout of `mtf_out` the worst setup path at both corners runs from
   the input `rst_n` through logic to `m_axis_tvalid`, and in `mtf_link_rx`
   the worst fast-corner path runs from `rst_n` to `s_axis_tready`. These
   outputs are gated by the reset, so that no port takes or offers a transfer
   in reset, and are not driven straight from a flop.
-- `mtf_track_sel_cmp` reaches 87.6 % of its lines. The paths that write a
-  fit for the next event while the comparison of the current one ends (11
-  lines and 6 branches, with `mtf_track_sel`) cannot be reached at the ports
-  under the start calendar, by the argument in `doc/verification.rst`.
-  `next_event_fits` brings the next event's first fit one cycle after the
-  last fit of a full event 21 times and does not reach them. The checker
-  assertion `a_no_handoff_write` fails in any test that uses them, but the
-  argument is not proven. The other unreached points are listed in
-  `doc/verification.rst`.
+- No test makes `a_no_handoff_write` fail. Only a probe outside the suite
+  showed that it fires on fits of two events in one cycle.
 - Every top-level case checks `LIST_FULL_CNT`, `FIT_DROP_CNT` and
-  `STATUS.KF_SAT` against the model's counts file. In `reset_dp` and
-  `reset_mid_frame`, where `rst_n` alone keeps the counters, the events cut
-  by the reset are only bounded, by their header flags and the model's count
-  of the whole first stimulus. The cases built on `model/toysim.py` reach a
-  count only in `record_fifo_stall` (`LIST_FULL_CNT` 1) and never saturate a
-  fit, so they mostly check that nothing is counted without a cause. The
-  model gives `FIT_DROP_CNT` 0 without modelling the start calendar, because
-  no legal stimulus drops a fit (48 starts in every 36-cycle window at every
-  calendar phase). It is checked at 0 over every phase in `fit_load_phases`
-  and with `tready` stalls that truncate frames in `fit_full_load_stall`. A
-  drop itself is only tested by the overload segment of `unit/kf`.
+  `STATUS.KF_SAT` against the model's counts file, but the cases built on
+  `model/toysim.py` reach a count only in `record_fifo_stall` and never
+  saturate a fit. A fit drop is tested only by the overload segment of
+  `unit/kf`, because no legal stimulus drops a fit.
+- In `reset_dp` and `reset_mid_frame` the events cut by the reset are only
+  bounded, by their header flags and the model's count of the whole first
+  stimulus.
 - `kf_saturation` reaches the saturation of the r-z state with a legal but
   unphysical geometry (stub radii away from `R_NOM`). The left shifts of the
   r-phi gain are reached only in `unit/kf`.
@@ -349,15 +317,10 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   kept arrival order on a tie of `|QPT|` would also pass `qpt_tie`. Only the
   model's tests tell the two apart.
 - At the small size only 4 tracks leave per event, so `small_fit_load`
-  checks the 4 unsent fits of each event only through the selection, the
-  header flags and `FIT_DROP_CNT`. Its events of 8 fits use placed stubs
-  (toy muons give 1 to 4 fits), and it has not been run on the gate-level
-  netlist.
-- The random `tready` stalls of the stall cases always use the bench's
-  default seed, because the case rules pass no `+seed`.
-- The gate-level netlist drops the synthesis buffers by a textual rewrite
-  (`dv/gate/unbuffer.py`) before Icarus compiles it. The rewrite is not
-  proven equivalent.
+  checks the unsent fits only through the selection, the header flags and
+  `FIT_DROP_CNT`, and it has not been run on the gate-level netlist.
+- The gate-level buffer map turns a buffer into a wire, which passes a Z
+  where the cell model gives X. No net of the design is tri-state.
 - Verilator applies the non-blocking updates of a task that is called from
   several places in source order, which hid the back-to-back APB transfers
   until the bus model drove its pins with blocking assignments. The lane and
