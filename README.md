@@ -246,16 +246,17 @@ its reason. This is not release 1.0, because `make pnr` does not pass and
 - `make pnr` fails. Seven of the ten units pass at the small size (the
   layout table). `mtf_track_sel` passed on its RTL before the unreached
   handoff path was removed and has not been laid out again. `mtf_stub_fmt`
-  has not passed, and the pieces of `mtf_rz_filter` and `mtf_kf` have not
-  been laid out (next lines).
+  has not passed, and no piece of `mtf_rz_filter` or `mtf_kf` has passed
+  (next lines).
 - `mtf_stub_fmt` missed its layout in three attempts, the last with 133
   detailed-routing violations in its ninth pass when it was stopped. The
   tile position that puts the most macro pins on Metal2 tracks is now set
   (`doc/implementation.rst`), but no run has been made with it.
-- No piece of `mtf_rz_filter` or `mtf_kf` has been laid out. The
-  `mtf_kf_engine` piece still holds about 90,000 instances at the floorplan,
-  because synthesis puts about 40,000 buffers on the read nets of its flop
-  RAMs. A piece takes the default parameters of its module, so the r-z copies
+- No piece of `mtf_rz_filter` or `mtf_kf` has passed. A first run of
+  `mtf_rz_seed` had 2,523 detailed-routing violations after its third pass
+  and did not finish. The `mtf_kf_engine` piece still holds about 90,000
+  instances at the floorplan, because synthesis puts about 40,000 buffers on
+  the read nets of its flop RAMs. A piece takes the default parameters of its module, so the r-z copies
   of the two view stages that take `VAR_SHIFT` are not laid out alone.
 - `formal/event_once` is not decided. Its composition step passes, but it
   assumes the close IDs of `mtf_link_rx` and the `order` and `timing`
