@@ -456,8 +456,8 @@ Storage
      - 16 banks x 64 x 96 b, single-port RAM
      - 96 kbit
    * - Stub buffer
-     - 12 lanes x 3 banks x 32 x 90 b, RAM
-     - 104 kbit
+     - 12 lanes x 3 banks x 32 x 80 b, RAM
+     - 92 kbit
    * - Hough array
      - 2 pages x 2,048 x 12 b lane masks, flops
      - 49 kbit
