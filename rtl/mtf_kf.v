@@ -418,21 +418,27 @@ module mtf_kf (
 
   // KALMAN CONSTANTS
   // K = max(KF_KR, KF_KR_MIN) and its reciprocal for the q/pT field follow
-  // the register through a short pipeline.
+  // the register through a short pipeline. The engines round q/pT at the
+  // fixed bit KR_TOP + 6, so -yK is scaled by 2^(KR_TOP - LK) here instead
+  // of shifting every result by LK + 6.
   localparam integer L_W = $clog2(KF_S_W);
-  localparam integer SHIFT_W = 6;
+  localparam integer KR_TOP = HT_KR_W - 1;  // largest LK
+  localparam integer NEG_YK_W = KF_RECIP_W + 1 + KR_TOP - $clog2(KF_KR_MIN);
   localparam [HT_KR_W-1:0] KR_MIN = KF_KR_MIN[HT_KR_W-1:0];
 
   reg [HT_KR_W-1:0] kf_k_reg;
   wire [KF_RECIP_W-1:0] k_recip_y;
   wire [L_W-1:0] k_recip_l;
-  reg signed [KF_RECIP_W:0] neg_yk_reg;
-  reg [SHIFT_W-1:0] qpt_shift_reg;
+  wire [L_W-1:0] yk_shift;
+  wire signed [NEG_YK_W-1:0] yk_scaled;
+  reg signed [NEG_YK_W-1:0] neg_yk_reg;
+
+  assign yk_shift = KR_TOP[L_W-1:0] - k_recip_l;
+  assign yk_scaled = $signed({{(NEG_YK_W - KF_RECIP_W) {1'b0}}, k_recip_y}) <<< yk_shift;
 
   always @(posedge clk) begin
     kf_k_reg <= (cfg_kf_kr < KR_MIN) ? KR_MIN : cfg_kf_kr;
-    neg_yk_reg <= -$signed({1'b0, k_recip_y});
-    qpt_shift_reg <= {{(SHIFT_W - L_W) {1'b0}}, k_recip_l} + 6'd6;
+    neg_yk_reg <= -yk_scaled;
   end
 
   mtf_kf_recip u_k_recip (
@@ -522,7 +528,6 @@ module mtf_kf (
           .start_meta(st_meta[LANE*KF_META_W+:KF_META_W]),
           .seed_x    (st_seed_x[LANE*2*KF_XS_W+:2*KF_XS_W]),
           .neg_yk    (neg_yk_reg),
-          .qpt_shift (qpt_shift_reg),
           .res_valid (eng_res_valid[gi]),
           .res_data  (eng_res_data[gi*RES_W+:RES_W]),
           .res_tag   (eng_res_tag[gi*TAG_W+:TAG_W])

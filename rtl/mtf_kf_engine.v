@@ -10,7 +10,6 @@ module mtf_kf_engine (
     start_meta,
     seed_x,
     neg_yk,
-    qpt_shift,
     res_valid,
     res_data,
     res_tag
@@ -22,7 +21,9 @@ module mtf_kf_engine (
   localparam integer ROUND_W = $clog2(N_ROUND);
   localparam integer PRAM_W = 2 * KF_PS_W;
   localparam integer XRAM_W = 2 * KF_XS_W + 1;  // both views and the saturation flag
-  localparam integer SHIFT_W = 6;
+  localparam integer KR_TOP = HT_KR_W - 1;  // largest LK
+  localparam integer NEG_YK_W = KF_RECIP_W + 1 + KR_TOP - $clog2(KF_KR_MIN);
+  localparam integer QPT_LSB = KR_TOP + 6;  // LK + 6 for -yK scaled by 2^(KR_TOP - LK)
   localparam integer LAST_ROUND = N_ROUND - 1;
   localparam integer META_LEAD = KF_UPD_LAT - 1;  // retire fields read before the last output
   localparam integer X_LEAD = KF_X_LATE - 1;
@@ -30,8 +31,7 @@ module mtf_kf_engine (
 
   // PORTS
   // start_op0, start_row and start_meta belong to the start cycle, seed_x
-  // to KF_SEED_LAT cycles later. res_* are combinational from the last
-  // format registers, so the unit can merge the engines into one register.
+  // to KF_SEED_LAT cycles later.
   input wire clk;
   input wire rst_n;
   input wire [RING_W-1:0] ring_slot;  // slot at the ring input
@@ -40,8 +40,7 @@ module mtf_kf_engine (
   input wire [KF_ROW_W-1:0] start_row;
   input wire [KF_META_W-1:0] start_meta;
   input wire [2*KF_XS_W-1:0] seed_x;
-  input wire [KF_RECIP_W:0] neg_yk;  // -recip(K) mantissa
-  input wire [SHIFT_W-1:0] qpt_shift;  // LK + 6
+  input wire signed [NEG_YK_W-1:0] neg_yk;  // -yK 2^(KR_TOP - LK)
   output wire res_valid;
   output wire [RES_W-1:0] res_data;
   output wire [TAG_W-1:0] res_tag;
@@ -263,14 +262,17 @@ module mtf_kf_engine (
   // chi-square fields.
   localparam integer SPLIT = 17;
   localparam integer XHI_W = KF_X_W - SPLIT;
+  localparam integer YHI_W = NEG_YK_W - SPLIT;
   localparam integer LO_W = R_W + SPLIT;
   localparam integer HI_W = R_W + XHI_W + 1;
-  localparam integer QLO_W = SPLIT + KF_RECIP_W + 2;
-  localparam integer QHI_W = XHI_W + KF_RECIP_W + 1;
+  localparam integer QLL_W = 2 * SPLIT;
+  localparam integer QLH_W = SPLIT + 1 + YHI_W;
+  localparam integer QHL_W = XHI_W + SPLIT + 1;
+  localparam integer QHH_W = XHI_W + YHI_W;
   localparam integer COT_SUM_W = KF_X_W - KF_COT_FRAC + 1;
   localparam integer CHI2_ROUND = KF_CHI2_FRAC - 3;  // LSB 1/8 from 2^-8
   localparam integer PHI_SUM_W = KF_X_W + KF_A_SHIFT + 3;
-  localparam integer QPT_SUM_W = KF_X_W + KF_RECIP_W + 3;
+  localparam integer QPT_SUM_W = KF_X_W + NEG_YK_W + 1;
 
   wire signed [KF_X_W-1:0] x1_rphi;
   wire signed [KF_X_W-1:0] x2_rphi;
@@ -279,6 +281,8 @@ module mtf_kf_engine (
   wire [KF_CHI2_W-1:0] chi2_rphi;
   wire [KF_CHI2_W-1:0] chi2_rz;
   wire [R_W-1:0] r_ref;
+  wire [SPLIT-1:0] neg_yk_lo;
+  wire signed [YHI_W-1:0] neg_yk_hi;
   localparam [63:0] COT_HALF = ONE << (KF_COT_FRAC - 1);
   localparam [63:0] CHI2_HALF = ONE << (CHI2_ROUND - 1);
   wire signed [KF_X_W:0] cot_round;
@@ -295,6 +299,8 @@ module mtf_kf_engine (
   assign x2_rz = upd_x[KF_XS_W+KF_XS_X2_LSB+:KF_X_W];
   assign chi2_rz = upd_x[KF_XS_W+KF_XS_CHI2_LSB+:KF_CHI2_W];
   assign r_ref = meta_rdata[R_W-1:0];
+  assign neg_yk_lo = neg_yk[SPLIT-1:0];
+  assign neg_yk_hi = neg_yk[NEG_YK_W-1:SPLIT];
   assign cot_round = $signed({x1_rz[KF_X_W-1], x1_rz}) + $signed(COT_HALF[KF_X_W:0]);
   assign cot_sum = cot_round[KF_X_W:KF_COT_FRAC];
   assign chi2_rphi_round = {1'b0, chi2_rphi} + CHI2_HALF[KF_CHI2_W:0];
@@ -307,8 +313,10 @@ module mtf_kf_engine (
   reg signed [HI_W-1:0] f1_phi_hi;
   reg [LO_W-1:0] f1_z_lo;
   reg signed [HI_W-1:0] f1_z_hi;
-  reg signed [QLO_W-1:0] f1_qpt_lo;
-  reg signed [QHI_W-1:0] f1_qpt_hi;
+  reg [QLL_W-1:0] f1_qpt_ll;
+  reg signed [QLH_W-1:0] f1_qpt_lh;
+  reg signed [QHL_W-1:0] f1_qpt_hl;
+  reg signed [QHH_W-1:0] f1_qpt_hh;
   reg signed [KF_X_W-1:0] f1_x2_rphi;
   reg signed [KF_X_W-1:0] f1_x2_rz;
   reg signed [COT_SUM_W-1:0] f1_cot;
@@ -330,8 +338,10 @@ module mtf_kf_engine (
     f1_phi_hi <= $signed({1'b0, r_ref}) * $signed(x1_rphi[KF_X_W-1:SPLIT]);
     f1_z_lo <= r_ref * x1_rz[SPLIT-1:0];
     f1_z_hi <= $signed({1'b0, r_ref}) * $signed(x1_rz[KF_X_W-1:SPLIT]);
-    f1_qpt_lo <= $signed({1'b0, x1_rphi[SPLIT-1:0]}) * $signed(neg_yk);
-    f1_qpt_hi <= $signed(x1_rphi[KF_X_W-1:SPLIT]) * $signed(neg_yk);
+    f1_qpt_ll <= x1_rphi[SPLIT-1:0] * neg_yk_lo;
+    f1_qpt_lh <= $signed({1'b0, x1_rphi[SPLIT-1:0]}) * neg_yk_hi;
+    f1_qpt_hl <= $signed(x1_rphi[KF_X_W-1:SPLIT]) * $signed({1'b0, neg_yk_lo});
+    f1_qpt_hh <= $signed(x1_rphi[KF_X_W-1:SPLIT]) * neg_yk_hi;
     f1_x2_rphi <= x2_rphi;
     f1_x2_rz <= x2_rz;
     f1_cot <= cot_sum;
@@ -346,11 +356,13 @@ module mtf_kf_engine (
   // (x2 2^16 - r_ref x1 + 2^15 - 1 + 2^19) >>> 20.
   localparam integer FOLD = KF_A_SHIFT + KF_X_FRAC;
   localparam [63:0] PHI_BIAS = (ONE << (KF_A_SHIFT - 1)) - ONE + (ONE << (FOLD - 1));
+  localparam [63:0] QPT_BIAS = ONE << (QPT_LSB - 1);
+  localparam integer F_W = PHI_SUM_W - FOLD;
+  localparam integer QPT_FULL_W = QPT_SUM_W - QPT_LSB;
 
   wire signed [PHI_SUM_W-1:0] phi_sum;
   wire signed [PHI_SUM_W-1:0] z_sum;
   wire signed [QPT_SUM_W-1:0] qpt_sum;
-  wire signed [QPT_SUM_W-1:0] qpt_bias;
 
   assign phi_sum = $signed(
       {{3{f1_x2_rphi[KF_X_W-1]}}, f1_x2_rphi, {KF_A_SHIFT{1'b0}}}
@@ -370,18 +382,57 @@ module mtf_kf_engine (
   ) + $signed(
       PHI_BIAS[PHI_SUM_W-1:0]
   );
-  assign qpt_bias = $signed({{(QPT_SUM_W - 1) {1'b0}}, 1'b1}) <<< (qpt_shift - 1'b1);
   assign qpt_sum = $signed(
-      {{(QPT_SUM_W - QHI_W - SPLIT) {f1_qpt_hi[QHI_W-1]}}, f1_qpt_hi, {SPLIT{1'b0}}}
+      {{(QPT_SUM_W - QLL_W) {1'b0}}, f1_qpt_ll}
   ) + $signed(
-      {{(QPT_SUM_W - QLO_W) {f1_qpt_lo[QLO_W-1]}}, f1_qpt_lo}
-  ) + qpt_bias;
+      {{(QPT_SUM_W - QLH_W - SPLIT) {f1_qpt_lh[QLH_W-1]}}, f1_qpt_lh, {SPLIT{1'b0}}}
+  ) + $signed(
+      {{(QPT_SUM_W - QHL_W - SPLIT) {f1_qpt_hl[QHL_W-1]}}, f1_qpt_hl, {SPLIT{1'b0}}}
+  ) + $signed(
+      {{(QPT_SUM_W - QHH_W - 2 * SPLIT) {f1_qpt_hh[QHH_W-1]}}, f1_qpt_hh, {(2 * SPLIT) {1'b0}}}
+  ) + $signed(
+      QPT_BIAS[QPT_SUM_W-1:0]
+  );
+
+  // A sum fits its field when every bit above the field equals the field's
+  // sign bit. Only these bits are tested after the add, so no magnitude
+  // compare is stacked on it.
+  wire [QPT_FULL_W-1:0] qpt_full;
+  wire [F_W-1:0] phi0_full;
+  wire [F_W-1:0] z0_full;
+  wire qpt_fits;
+  wire phi0_fits;
+  wire cot_fits;
+  wire z0_fits;
+  wire [TRK_QPT_W-1:0] qpt_field;
+  wire [TRK_PHI0_W-1:0] phi0_field;
+  wire [TRK_COT_W-1:0] cot_field;
+  wire [TRK_Z0_W-1:0] z0_field;
+
+  assign qpt_full = qpt_sum[QPT_SUM_W-1:QPT_LSB];
+  assign phi0_full = phi_sum[PHI_SUM_W-1:FOLD];
+  assign z0_full = z_sum[PHI_SUM_W-1:FOLD];
+
+  assign qpt_fits = &qpt_full[QPT_FULL_W-1:TRK_QPT_W-1] || !(|qpt_full[QPT_FULL_W-1:TRK_QPT_W-1]);
+  assign phi0_fits = &phi0_full[F_W-1:TRK_PHI0_W-1] || !(|phi0_full[F_W-1:TRK_PHI0_W-1]);
+  assign cot_fits = &f1_cot[COT_SUM_W-1:TRK_COT_W-1] || !(|f1_cot[COT_SUM_W-1:TRK_COT_W-1]);
+  assign z0_fits = &z0_full[F_W-1:TRK_Z0_W-1] || !(|z0_full[F_W-1:TRK_Z0_W-1]);
+
+  // clamp to the end of the range on the sum's side
+  assign qpt_field = qpt_fits ? qpt_full[TRK_QPT_W-1:0] :
+      {qpt_full[QPT_FULL_W-1], {(TRK_QPT_W - 1) {!qpt_full[QPT_FULL_W-1]}}};
+  assign phi0_field = phi0_fits ? phi0_full[TRK_PHI0_W-1:0] :
+      {phi0_full[F_W-1], {(TRK_PHI0_W - 1) {!phi0_full[F_W-1]}}};
+  assign cot_field = cot_fits ? f1_cot[TRK_COT_W-1:0] :
+      {f1_cot[COT_SUM_W-1], {(TRK_COT_W - 1) {!f1_cot[COT_SUM_W-1]}}};
+  assign z0_field = z0_fits ? z0_full[TRK_Z0_W-1:0] :
+      {z0_full[F_W-1], {(TRK_Z0_W - 1) {!z0_full[F_W-1]}}};
 
   reg f2_valid;
-  reg signed [QPT_SUM_W-1:0] f2_qpt;
-  reg signed [PHI_SUM_W-FOLD-1:0] f2_phi0;
-  reg signed [PHI_SUM_W-FOLD-1:0] f2_z0;
-  reg signed [COT_SUM_W-1:0] f2_cot;
+  reg [TRK_QPT_W-1:0] f2_qpt;
+  reg [TRK_PHI0_W-1:0] f2_phi0;
+  reg [TRK_COT_W-1:0] f2_cot;
+  reg [TRK_Z0_W-1:0] f2_z0;
   reg [CHI2_W-1:0] f2_chi2_rphi;
   reg [CHI2_W-1:0] f2_chi2_rz;
   reg f2_sat;
@@ -396,95 +447,42 @@ module mtf_kf_engine (
   end
 
   always @(posedge clk) begin
-    f2_qpt <= qpt_sum;
-    f2_phi0 <= phi_sum[PHI_SUM_W-1:FOLD];
-    f2_z0 <= z_sum[PHI_SUM_W-1:FOLD];
-    f2_cot <= f1_cot;
+    f2_qpt <= qpt_field;
+    f2_phi0 <= phi0_field;
+    f2_cot <= cot_field;
+    f2_z0 <= z0_field;
     f2_chi2_rphi <= f1_chi2_rphi;
     f2_chi2_rz <= f1_chi2_rz;
-    f2_sat <= f1_sat;
+    f2_sat <= f1_sat || !qpt_fits || !phi0_fits || !cot_fits || !z0_fits;
     f2_meta <= f1_meta;
   end
 
-  // FORMAT STAGE 3: shift, saturate and assemble the track beat
-  wire signed [QPT_SUM_W-1:0] qpt_full;
-  reg [TRK_QPT_W-1:0] qpt_field;
-  reg [TRK_PHI0_W-1:0] phi0_field;
-  reg [TRK_COT_W-1:0] cot_field;
-  reg [TRK_Z0_W-1:0] z0_field;
-  reg field_sat;
-
-  assign qpt_full = f2_qpt >>> qpt_shift;
-
-  localparam [63:0] QPT_MAX = (ONE << (TRK_QPT_W - 1)) - ONE;
-  localparam [63:0] QPT_MIN = ~QPT_MAX;
-  localparam [63:0] PHI0_MAX = (ONE << (TRK_PHI0_W - 1)) - ONE;
-  localparam [63:0] PHI0_MIN = ~PHI0_MAX;
-  localparam [63:0] COT_MAX = (ONE << (TRK_COT_W - 1)) - ONE;
-  localparam [63:0] COT_MIN = ~COT_MAX;
-  localparam [63:0] Z0_MAX = (ONE << (TRK_Z0_W - 1)) - ONE;
-  localparam [63:0] Z0_MIN = ~Z0_MAX;
-  localparam integer F_W = PHI_SUM_W - FOLD;
-
-  always @* begin
-    field_sat = 1'b0;
-    qpt_field = qpt_full[TRK_QPT_W-1:0];
-    if (qpt_full > $signed(QPT_MAX[QPT_SUM_W-1:0])) begin
-      qpt_field = QPT_MAX[TRK_QPT_W-1:0];
-      field_sat = 1'b1;
-    end else if (qpt_full < $signed(QPT_MIN[QPT_SUM_W-1:0])) begin
-      qpt_field = QPT_MIN[TRK_QPT_W-1:0];
-      field_sat = 1'b1;
-    end
-    phi0_field = f2_phi0[TRK_PHI0_W-1:0];
-    if (f2_phi0 > $signed(PHI0_MAX[F_W-1:0])) begin
-      phi0_field = PHI0_MAX[TRK_PHI0_W-1:0];
-      field_sat  = 1'b1;
-    end else if (f2_phi0 < $signed(PHI0_MIN[F_W-1:0])) begin
-      phi0_field = PHI0_MIN[TRK_PHI0_W-1:0];
-      field_sat  = 1'b1;
-    end
-    cot_field = f2_cot[TRK_COT_W-1:0];
-    if (f2_cot > $signed(COT_MAX[COT_SUM_W-1:0])) begin
-      cot_field = COT_MAX[TRK_COT_W-1:0];
-      field_sat = 1'b1;
-    end else if (f2_cot < $signed(COT_MIN[COT_SUM_W-1:0])) begin
-      cot_field = COT_MIN[TRK_COT_W-1:0];
-      field_sat = 1'b1;
-    end
-    z0_field = f2_z0[TRK_Z0_W-1:0];
-    if (f2_z0 > $signed(Z0_MAX[F_W-1:0])) begin
-      z0_field  = Z0_MAX[TRK_Z0_W-1:0];
-      field_sat = 1'b1;
-    end else if (f2_z0 < $signed(Z0_MIN[F_W-1:0])) begin
-      z0_field  = Z0_MIN[TRK_Z0_W-1:0];
-      field_sat = 1'b1;
-    end
-  end
-
+  // TRACK BEAT
+  // The result leaves straight from the stage 2 registers, because the unit
+  // merges the engines ahead of its own result register.
   // meta is {tag, fit ID, layer mask, stub references, r_ref}
   reg [RES_W-1:0] beat;
 
   always @* begin
     beat = {RES_W{1'b0}};
-    beat[TRK_QPT_LSB+:TRK_QPT_W] = qpt_field;
-    beat[TRK_PHI0_LSB+:TRK_PHI0_W] = phi0_field;
-    beat[TRK_COT_LSB+:TRK_COT_W] = cot_field;
-    beat[TRK_Z0_LSB+:TRK_Z0_W] = z0_field;
+    beat[TRK_QPT_LSB+:TRK_QPT_W] = f2_qpt;
+    beat[TRK_PHI0_LSB+:TRK_PHI0_W] = f2_phi0;
+    beat[TRK_COT_LSB+:TRK_COT_W] = f2_cot;
+    beat[TRK_Z0_LSB+:TRK_Z0_W] = f2_z0;
     beat[TRK_CHI2_RPHI_LSB+:CHI2_W] = f2_chi2_rphi;
     beat[TRK_CHI2_RZ_LSB+:CHI2_W] = f2_chi2_rz;
     beat[TRK_MASK_LSB+:N_LAYER] = f2_meta[R_W+N_LAYER*TRK_REF_W+:N_LAYER];
     beat[TRK_REF_LSB+:N_LAYER*TRK_REF_W] = f2_meta[R_W+:N_LAYER*TRK_REF_W];
     beat[TRK_FIT_ID_LSB+:FIT_ID_W] = f2_meta[KF_META_W-TAG_W-1-:FIT_ID_W];
-    beat[TRK_SAT_BIT] = f2_sat || field_sat;
+    beat[TRK_SAT_BIT] = f2_sat;
   end
 
   // r_ref ends at the first format stage, and the update's own valid and hit
   // are only compared with the ring schedule by the engine checker
   wire unused_bits;
   assign unused_bits = ^{out_valid, out_hit, phi_sum[FOLD-1:0], z_sum[FOLD-1:0], f2_meta[R_W-1:0],
-                         cot_round[KF_COT_FRAC-1:0], chi2_rphi_round[CHI2_ROUND-1:0],
-                         chi2_rz_round[CHI2_ROUND-1:0]};
+                         qpt_sum[QPT_LSB-1:0], cot_round[KF_COT_FRAC-1:0],
+                         chi2_rphi_round[CHI2_ROUND-1:0], chi2_rz_round[CHI2_ROUND-1:0]};
 
   assign res_valid = f2_valid;
   assign res_tag = f2_meta[KF_META_W-1-:TAG_W];

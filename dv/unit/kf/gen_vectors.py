@@ -120,6 +120,10 @@ def make_config(variant):
         cfg.kf_kr = 0
     elif variant == "kr_high":
         cfg.kf_kr = (1 << 18) - 1
+    elif variant.startswith("kr_bit"):
+        # top bit of K at the given position, for the LK between the two above
+        top = int(variant[len("kr_bit"):])
+        cfg.kf_kr = (1 << top) + (1 << top) // 3
     elif variant == "saturation":
         # a loose first layer lets x2 run away at full size, two layers need both tight
         loose = [0 if fmt.SMALL else 0xFFFF] + [0] * (fmt.N_LAYER - 1)
@@ -426,6 +430,9 @@ def main(argv=None):
         segments.append(variance_segment(rng, variant))
     segments += [overload_segment(rng), mixed_segment(rng, 60), full_load_segment(rng, args.full_events)]
     segments.append(saturation_segment(random.Random(args.seed + 1)))
+    kr_rng = random.Random(args.seed + 2)
+    for top in (13, 14, 15):
+        segments.append(variance_segment(kr_rng, f"kr_bit{top}", events=8))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as out:
         out.write("# mtf_kf unit vectors, written by dv/unit/kf/gen_vectors.py\n")
