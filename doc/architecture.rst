@@ -848,6 +848,15 @@ After round 5 the state is converted to the track beat, with
    CHI2_RPHI = min(round(chi2_rphi, 5), 255)
    CHI2_RZ   = min(round(chi2_rz, 5), 255)
 
+The engine rounds ``QPT`` at a fixed bit, because a shift by ``LK + 6``
+after the sum would need a stage of its own before the result leaves the
+engine. ``LK`` is between 12 and 17 for the range of ``K``, so the unit
+passes ``-yK * 2^(17 - LK)`` (23 bits) to the engines, and each engine
+rounds at bit 23, which gives the same field for every ``K``. The product
+then takes four partial products, split at bit 17 of both operands. A field
+saturates when the bits of its sum above the field differ from the field's
+sign bit, so only that test and the clamp follow the sum.
+
 The track's ``SAT`` bit is set when ``x1`` or ``x2`` of either view
 saturated in any update, or when ``QPT``, ``PHI0``, ``COT`` or ``Z0``
 saturated. A chi-square field at 255 is a large chi-square, not a numeric
@@ -903,9 +912,14 @@ views side by side:
      - shifts by the ``L``-dependent amounts, ``norm`` of ``f(W) * y``
    * - 13
      - ``x1'``, ``x2'``, ``chi2'`` with saturation, ``P'``, ``Q12'``, ``D'``
-   * - 14 to 16
+   * - 14
      - after the last round only: ``r_ref * x1`` and ``x1 * (-yK)``
-       partial products, their sums, rounding and saturation to the beat
+       partial products, ``COT`` rounding, chi-square fields
+   * - 15
+     - sums and rounding of ``QPT``, ``PHI0`` and ``Z0``, saturation of the
+       four fields into the engine's result registers
+   * - 16
+     - merge of the engine results into the unit's result register
 
 The update of one engine is ``mtf_kf_update``. It holds the pipeline of the
 shared values (valid, hit, ``a``, phi, z and the incoming saturation flag),

@@ -433,11 +433,11 @@ module mtf_kf (
   wire signed [NEG_YK_W-1:0] yk_scaled;
   reg signed [NEG_YK_W-1:0] neg_yk_reg;
 
-  assign yk_shift = KR_TOP[L_W-1:0] - k_recip_l;
+  assign yk_shift  = KR_TOP[L_W-1:0] - k_recip_l;
   assign yk_scaled = $signed({{(NEG_YK_W - KF_RECIP_W) {1'b0}}, k_recip_y}) <<< yk_shift;
 
   always @(posedge clk) begin
-    kf_k_reg <= (cfg_kf_kr < KR_MIN) ? KR_MIN : cfg_kf_kr;
+    kf_k_reg   <= (cfg_kf_kr < KR_MIN) ? KR_MIN : cfg_kf_kr;
     neg_yk_reg <= -yk_scaled;
   end
 

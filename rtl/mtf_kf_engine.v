@@ -40,7 +40,7 @@ module mtf_kf_engine (
   input wire [KF_ROW_W-1:0] start_row;
   input wire [KF_META_W-1:0] start_meta;
   input wire [2*KF_XS_W-1:0] seed_x;
-  input wire signed [NEG_YK_W-1:0] neg_yk;  // -yK 2^(KR_TOP - LK)
+  input wire [NEG_YK_W-1:0] neg_yk;  // -yK 2^(KR_TOP - LK)
   output wire res_valid;
   output wire [RES_W-1:0] res_data;
   output wire [TAG_W-1:0] res_tag;
