@@ -368,8 +368,8 @@ PNR_SHELLS.mtf_rz_filter := mtf_rz_seed
 # mtf_kf_view is only wiring between its stages, so it stays in
 # mtf_kf_update. The product and numerator stages of the r-z view take
 # KF_VAR_SHIFT_RZ and are laid out as pieces of their own. The engine's flop
-# RAMs are pieces too, one per width of the small size (KF_OP_W, KF_META_W,
-# 2 KF_PS_W and 2 KF_XS_W + 1 bits, KF_RING words).
+# RAMs are pieces too, one per instance kind, each with the WIDTH and DEPTH
+# that slang elaborates for that instance of mtf_kf_engine at PNR_SIZE.
 PNR_KF_STAGES := mtf_kf_view_product mtf_kf_view_numerator mtf_kf_view_residual \
   mtf_kf_view_gain mtf_kf_view_state
 PNR_KF_RZ := mtf_kf_view_product_rz mtf_kf_view_numerator_rz
@@ -384,10 +384,17 @@ PNR_VAR_SHIFT_RZ = $(or $(shell sed -n 's/.* KF_VAR_SHIFT_RZ = \([0-9]*\);.*/\1/
 $(foreach piece,$(PNR_KF_RZ),$(eval PNR_DESIGN.$(piece) := $(piece:_rz=)))
 $(foreach piece,$(PNR_KF_RZ),$(eval PNR_PARAMS.$(piece) = VAR_SHIFT=$$(PNR_VAR_SHIFT_RZ)))
 $(foreach piece,$(PNR_KF_RAMS),$(eval PNR_DESIGN.$(piece) := mtf_ram_1r1w))
-PNR_PARAMS.mtf_kf_layer_ram := WIDTH=87 DEPTH=16
-PNR_PARAMS.mtf_kf_meta_ram := WIDTH=40 DEPTH=16
-PNR_PARAMS.mtf_kf_p_ram := WIDTH=242 DEPTH=16
-PNR_PARAMS.mtf_kf_x_ram := WIDTH=129 DEPTH=16
+PNR_RAM_INSTANCE.mtf_kf_layer_ram := g_layer_ram[1].u_ram
+PNR_RAM_INSTANCE.mtf_kf_meta_ram := u_meta_ram
+PNR_RAM_INSTANCE.mtf_kf_p_ram := u_p_ram
+PNR_RAM_INSTANCE.mtf_kf_x_ram := u_x_ram
+pnr_ram_params = $(or $(shell $(SLANG) -q $(if $(filter small,$(PNR_SIZE)),-DMTF_SMALL) -Irtl \
+  -f rtl/mtf_kf.f --top mtf_kf_engine --ast-json - \
+  --ast-json-scope 'mtf_kf_engine.$(PNR_RAM_INSTANCE.$(1))' | $(PYTHON) -c 'import json, sys; \
+  members = json.load(sys.stdin)["body"]["members"]; \
+  print(" ".join(m["name"] + "=" + m["value"] for m in members if m["kind"] == "Parameter" and m["isPort"]))'), \
+  $(error no parameters of $(PNR_RAM_INSTANCE.$(1)) in mtf_kf_engine from slang))
+$(foreach piece,$(PNR_KF_RAMS),$(eval PNR_PARAMS.$(piece) = $$(call pnr_ram_params,$(piece))))
 PNR_RUNS := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PIECES.$(unit)),$(unit)))
 
 .PHONY: pnr
