@@ -9,6 +9,40 @@ foreach scene {slow fast} {
     read_liberty -corner $scene $::env(MTF_PART_DIR)/$part/model_$scene.lib
   }
 }
+foreach lef [list $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(ADDITIONAL_LEFS)] {
+  read_lef $lef
+}
+
+# PART VIEWS
+# OpenROAD links a Liberty cell only through a LEF macro, so each model gets
+# one with its pins and nothing else. A bus is listed by name and by bit,
+# and only the bits are pins.
+set lef_file $::env(RESULTS_DIR)/parts.lef
+set out [open $lef_file w]
+puts $out "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;"
+foreach part $::env(MTF_PARTS) {
+  set pins [get_lib_pins -of_objects [lindex [get_lib_cells */$part] 0]]
+  set buses {}
+  foreach pin $pins {
+    if {[regexp {^(.*)\[[0-9]+\]$} [get_name $pin] match bus]} {
+      dict set buses $bus 1
+    }
+  }
+  puts $out "MACRO $part\n  CLASS BLOCK ;\n  SIZE 10 BY 10 ;"
+  foreach pin $pins {
+    set name [get_name $pin]
+    if {[dict exists $buses $name]} {
+      continue
+    }
+    puts $out "  PIN $name\n    DIRECTION [string toupper [get_property $pin direction]] ;"
+    puts $out "    PORT\n      LAYER Metal2 ;\n        RECT 0 0 0.1 0.1 ;\n    END\n  END $name"
+  }
+  puts $out "END $part"
+}
+puts $out "END LIBRARY"
+close $out
+read_lef $lef_file
+
 read_verilog $::env(MTF_GLUE)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
@@ -27,6 +61,19 @@ if {[llength $reset_ports]} {
 if {[llength $reset_cells]} {
   set_disable_timing $reset_cells
 }
+
+# GLUE REPAIR
+# The glue is repaired as timing.tcl repairs a unit, so that the model of a
+# joined unit comes from glue with its buffer trees. The parts were repaired
+# in their own runs before their models were written.
+set block [ord::get_db_block]
+set cells_before [llength [$block getInsts]]
+remove_buffers
+repair_design -pre_placement
+if {$::env(DESIGN_NAME) != "mtf_top"} {
+  repair_timing -hold -hold_margin 0
+}
+puts "JOIN glue repair: $cells_before instances before, [llength [$block getInsts]] after"
 
 # PARTS
 set part_cells {}

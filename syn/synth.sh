@@ -73,8 +73,7 @@ if [ -n "$parts" ] && [ "$join" = models ]; then
       [ -f "${SYNTH_BUILD:-build/synth}/$part/model_$scene.lib" ] || fail "no $scene model of $part"
     done
   done
-  # OpenSTA alone links the model cells, which have no layout view.
-  if ! orfs run OPENROAD_EXE="$(command -v sta)" RUN_SCRIPT="$root/syn/join.tcl" \
+  if ! orfs run RUN_SCRIPT="$root/syn/join.tcl" \
     RUN_LOG_NAME_STEM=join MTF_GLUE="$root/$work/glue.v" MTF_PARTS="$parts" \
     MTF_PART_DIR="$root/${SYNTH_BUILD:-build/synth}" > "$work/timing.log" 2>&1; then
     fail "model join, see $work/timing.log" "$(grep -m 5 -E 'ERROR|Error' "$work/timing.log")"

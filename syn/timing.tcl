@@ -168,6 +168,24 @@ if {[llength $hold_paths]} {
 
 puts "VERDICT $verdict"
 
+# HOLD REPAIR
+# The layout of a unit repairs hold against the minimum input delays of the
+# constraint file, so the model is written after the same repair here, with
+# an ideal clock and no margin. The reports above stay those of the netlist
+# before it. mtf_top has no layout of its own.
+if {$::env(DESIGN_NAME) != "mtf_top"} {
+  set cells_before [llength [$block getInsts]]
+  repair_timing -hold -hold_margin 0
+  set added [expr {[llength [$block getInsts]] - $cells_before}]
+  set hold_paths [find_timing_paths -path_delay min -scenes fast -group_path_count 1 -sort_by_slack]
+  if {[llength $hold_paths]} {
+    set path [lindex $hold_paths 0]
+    puts [format "GROUP hold repaired: %d cells added, worst hold slack %.3f ns (fast, ideal clock), %s -> %s" \
+      $added [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
 # TIMING MODELS
 # One Liberty cell of the unit's port timing per corner, so that the level
 # above can be timed without loading this netlist.
