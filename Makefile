@@ -267,13 +267,15 @@ elab-small:
 # Such a run builds in $(SYNTH_BUILD)/<top>.shells/.
 #
 # Every run also writes a Liberty timing model of its top at the slow and fast
-# corners (OpenSTA's write_timing_model). With SYNTH_JOIN=models, the default
-# for mtf_top, a design with parts is timed as its glue netlist with each part
-# as its model cell, and a part with parts of its own (mtf_ht, mtf_kf) gets its
-# model the same way. syn/join.tcl reports the worst path between parts at the
-# slow corner for setup and the fast corner for hold, the paths with logic at
-# both ends of the boundary, and the inputs of SYNTH_WATCH. SYNTH_SIZE=small
-# builds the MTF_SMALL configuration in build/synth_small/.
+# corners (OpenSTA's write_timing_model), after a hold repair against the
+# minimum input delays. With SYNTH_JOIN=models, the default for mtf_top, a
+# design with parts is timed as its glue netlist with each part as its model
+# cell, and a part with parts of its own (mtf_ht, mtf_kf) gets its model the
+# same way. syn/join.tcl links the models in OpenROAD, repairs the glue as
+# the timing step repairs a unit, and reports the worst path between parts at
+# the slow corner for setup and the fast corner for hold, the paths with
+# logic at both ends of the boundary, and the inputs of SYNTH_WATCH.
+# SYNTH_SIZE=small builds the MTF_SMALL configuration in build/synth_small/.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
 SYNTH_SIZE ?= full
