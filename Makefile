@@ -274,7 +274,8 @@ elab-small:
 # same way. syn/join.tcl links the models in OpenROAD, repairs the glue as
 # the timing step repairs a unit, and reports the worst path between parts at
 # the slow corner for setup and the fast corner for hold, the paths with
-# logic at both ends of the boundary, and the inputs of SYNTH_WATCH.
+# logic at both ends of the boundary, and the worst setup and hold path into
+# each pin group of SYNTH_WATCH.
 # SYNTH_SIZE=small builds the MTF_SMALL configuration in build/synth_small/.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
@@ -286,7 +287,8 @@ SYNTH_JOBS ?= 3
 SYNTH_SHELLS ?=
 SYNTH_SHELL_KEEP ?=
 SYNTH_JOIN ?= $(if $(filter mtf_top,$(SYNTH_TOP)),models,netlists)
-SYNTH_WATCH ?= $(if $(filter mtf_top,$(SYNTH_TOP)),u_kf/s_job_tag* u_ht/cfg_r_nom*)
+SYNTH_WATCH ?= $(if $(filter mtf_top,$(SYNTH_TOP)),u_kf/s_job_valid* u_kf/s_job_tag* \
+  u_ht/cfg_r_nom* u_stub_fmt/geo_wdata*)
 synth_out = $(SYNTH_BUILD)/$(1)/$(if $(filter models,$(SYNTH_JOIN)),model_slow.lib,netlist.v)
 SYNTH_PARTS_mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
   mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs

@@ -179,7 +179,8 @@ foreach {check delay scene} {setup max slow hold min fast} {
 }
 
 # WATCHED INPUTS
-# Part inputs named in MTF_WATCH, each with its worst setup path in full.
+# Part inputs named in MTF_WATCH, each with its worst setup and hold path in
+# full.
 foreach pattern [expr {[info exists ::env(MTF_WATCH)] ? $::env(MTF_WATCH) : {}}] {
   set pins [get_pins -quiet $pattern]
   if {![llength $pins]} {
@@ -187,15 +188,18 @@ foreach pattern [expr {[info exists ::env(MTF_WATCH)] ? $::env(MTF_WATCH) : {}}]
     set verdict FAIL
     continue
   }
-  set paths [find_timing_paths -path_delay max -scenes slow -to $pins -group_path_count 1 \
-    -sort_by_slack]
-  if {![llength $paths]} {
-    puts "JOIN watch $pattern: no paths"
-    continue
+  foreach {check delay scene} {setup max slow hold min fast} {
+    set paths [find_timing_paths -path_delay $delay -scenes $scene -to $pins -group_path_count 1 \
+      -sort_by_slack]
+    if {![llength $paths]} {
+      puts "JOIN watch $pattern, $check $scene: no paths"
+      set verdict FAIL
+      continue
+    }
+    puts "JOIN watch $pattern, $check $scene: worst slack [path_text [lindex $paths 0]]"
+    report_checks -path_delay $delay -scenes $scene -to $pins -group_path_count 1 \
+      -fields {fanout cap slew} >> $report
   }
-  puts "JOIN watch $pattern, setup slow: worst slack [path_text [lindex $paths 0]]"
-  report_checks -path_delay max -scenes slow -to $pins -group_path_count 1 \
-    -fields {fanout cap slew} >> $report
 }
 
 # TIMING MODELS
