@@ -98,10 +98,13 @@ proc path_text {path} {
 
 # PATHS AT PARTS
 # Part to part through the glue, then every path that starts or ends at a
-# part, at the slow corner for setup and the fast corner for hold. The verdict
-# takes the second, which holds the paths between the glue and its parts.
+# part, at the slow corner for setup and at both corners for hold. The
+# verdict takes the second, which holds the paths between the glue and its
+# parts. Hold is checked at the slow corner too, because the SRAM macros need
+# more hold time there than at the fast corner.
+set checks {setup max slow hold min fast hold min slow}
 set verdict PASS
-foreach {check delay scene} {setup max slow hold min fast} {
+foreach {check delay scene} $checks {
   set between [find_timing_paths -path_delay $delay -scenes $scene -from $part_clocks \
     -to $part_inputs -group_path_count 1 -sort_by_slack]
   if {[llength $between]} {
@@ -171,7 +174,7 @@ puts "JOIN both ends: $both of [llength $paths] part input pins have logic at bo
 
 # WHOLE DESIGN
 # Every path of the glue with its parts, top-level ports included.
-foreach {check delay scene} {setup max slow hold min fast} {
+foreach {check delay scene} $checks {
   set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 -sort_by_slack]
   if {[llength $paths]} {
     puts "JOIN all paths, $check $scene: worst slack [path_text [lindex $paths 0]]"
@@ -179,8 +182,7 @@ foreach {check delay scene} {setup max slow hold min fast} {
 }
 
 # WATCHED INPUTS
-# Part inputs named in MTF_WATCH, each with its worst setup and hold path in
-# full.
+# Part inputs named in MTF_WATCH, each with its worst paths in full.
 foreach pattern [expr {[info exists ::env(MTF_WATCH)] ? $::env(MTF_WATCH) : {}}] {
   set pins [get_pins -quiet $pattern]
   if {![llength $pins]} {
@@ -188,7 +190,7 @@ foreach pattern [expr {[info exists ::env(MTF_WATCH)] ? $::env(MTF_WATCH) : {}}]
     set verdict FAIL
     continue
   }
-  foreach {check delay scene} {setup max slow hold min fast} {
+  foreach {check delay scene} $checks {
     set paths [find_timing_paths -path_delay $delay -scenes $scene -to $pins -group_path_count 1 \
       -sort_by_slack]
     if {![llength $paths]} {
