@@ -17,9 +17,9 @@ on inputs and 0.2 ns on outputs.
 
 - The geometry write data (``geo_wdata``) of ``mtf_stub_fmt`` has a minimum
   input delay of 0.25 ns. It runs from a flop in ``mtf_regs`` straight to the
-  SRAM data pins and arrives 0.27 ns after the clock at the fast corner,
-  which missed hold by 0.11 ns against the common 0.5 ns when the top was
-  timed from unit models.
+  SRAM data pins and arrives 0.25 ns after the clock at the fast corner in
+  the top join, so against the common 0.5 ns the hold repair of the unit
+  would not cover it. The value leaves no room below that arrival.
 - At the top the reset ports only assert the synchronizers, so they are false
   paths there. Inside a unit the reset is an ordinary synchronous input.
 
@@ -59,17 +59,37 @@ Timing between units
 Every unit run also writes a Liberty model of its port timing at both corners
 (OpenSTA ``write_timing_model``). ``make synth SYNTH_TOP=mtf_top`` then times
 the top glue with each unit as its model cell (``SYNTH_JOIN=models``), setup
-at the slow corner and hold at the fast one, with an ideal clock. The model of
-``mtf_kf`` is made from its glue and the engine model, and that of ``mtf_ht``
-from its glue and the array and readout models. The glue inside these two
-models is not repaired, so their input pins carry the load and the setup
-time of a netlist without buffer trees.
+at the slow corner and hold at both corners, with an ideal clock. Hold is
+checked at the slow corner too, because the SRAM macros need more hold time
+there.
 
-The top has been timed at the small size only, with the minimum input delay
-of ``geo_wdata`` in place. The figures below are from ``make synth
-SYNTH_TOP=mtf_top SYNTH_SIZE=small``. The join reports the worst hold path
-only, so the hold slack of the other endpoints and their earliest arrival
-were read from the same glue and models in OpenSTA.
+A unit's model is written after two repairs of its netlist:
+
+- the electrical repair of the timing step (``remove_buffers`` and
+  ``repair_design -pre_placement``), which the unit's reports include,
+- a hold repair (``repair_timing -hold``) with no margin against the minimum
+  input delays of ``syn/constraint.sdc``, as the layout of every unit repairs
+  hold at its inputs. The unit's reports are taken before it, and one more
+  line gives the cells it added and the worst hold slack after it.
+
+``mtf_kf`` and ``mtf_ht`` are joined from the models of their parts (the
+engine, and the array and readout). ``syn/join.tcl`` runs in OpenROAD, which
+links a Liberty cell only through a LEF macro, so each part model is given a
+macro with its pins and no geometry. The glue is repaired as above before it
+is timed and its model written, so these two models come from repaired glue
+too. At ``mtf_top`` the glue gets the electrical repair only, because the top
+has no layout and its hold paths between units are what the join measures.
+
+A model leaves out:
+
+- wires, since no unit is placed and the repairs see no parasitics,
+- the clock tree, so no figure holds clock latency or skew between units,
+- the 0.2 ns hold margin and the setup repair of the layout,
+- the paths inside the unit, which are reduced to its port arcs.
+
+The top has been timed at the small size only. The figures below are from
+``make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small``, whose watched pins
+(``SYNTH_WATCH``) give the rows for single inputs.
 
 .. list-table::
    :header-rows: 1
@@ -79,50 +99,61 @@ were read from the same glue and models in OpenSTA.
      - Worst slack
      - Path
    * - Setup, slow corner
-     - -6.37 ns
+     - +4.68 ns
+     - ``u_rz_filter/m_job_tag[3]`` to ``u_kf/s_job_tag[3]``
+   * - Setup into ``u_kf/s_job_valid``
+     - +5.57 ns
      - ``u_rz_filter/m_job_valid[0]`` to ``u_kf/s_job_valid[0]``
-   * - Setup, slow corner, next endpoint
-     - +2.20 ns
-     - ``u_rz_filter/m_job_tag[2]`` to ``u_kf/s_job_tag[2]``
-   * - Setup into ``mtf_ht`` (``cfg_r_nom``)
+   * - Setup into ``u_ht/cfg_r_nom``
      - +6.15 ns
-     - ``r_nom_reg`` of ``u_regs``
+     - ``u_regs/cfg_r_nom[1]`` to ``u_ht/cfg_r_nom[1]``
    * - Hold, fast corner
-     - -0.11 ns
-     - ``u_regs/geo_wdata`` to ``u_stub_fmt/geo_wdata``
-   * - Hold, fast corner, other endpoints
-     - +0.01 ns
-     - ``u_link_rx/m_raw_stub[22]`` to ``u_stub_fmt/s_raw_stub[22]``
+     - +0.04 ns
+     - ``u_link_rx/m_raw_stub[54]`` to ``u_stub_fmt/s_raw_stub[54]``
+   * - Hold, slow corner
+     - -0.23 ns
+     - ``u_link_rx/m_raw_stub[54]`` to ``u_stub_fmt/s_raw_stub[54]``
+   * - Hold into ``u_stub_fmt/geo_wdata``, fast corner
+     - +0.42 ns
+     - ``u_regs/geo_wdata[0]`` to ``u_stub_fmt/geo_wdata[0]``
 
-- The setup miss is a property of the model, not of the design. The output
-  ``m_job_valid[0]`` comes from ``job_valid_reg``, a flop, but in the
-  unrepaired glue of the ``mtf_kf`` model ``s_job_valid[0]`` drives the
-  select of the arrival mux without a buffer and loads the pin with 1.70 pF.
-  The flop's output arc then reads 7.59 ns and the setup time 11.28 ns, and
-  the join marks the path as logic at both ends. The other job inputs of
-  ``mtf_kf`` arrive 0.24 to 0.30 ns after the clock.
-- Repaired as in its own run, the glue of ``mtf_kf`` has +1.25 ns on its
-  worst input (``s_job_tag[1]`` to ``owed_reg``) against the assumed
-  3.75 ns (``make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f
-  SYNTH_SIZE=small SYNTH_SHELLS=mtf_kf_engine SYNTH_JOIN=netlists``). The
-  jobs path therefore has logic at the ``mtf_kf`` end only.
-- The hold miss on ``geo_wdata`` remains in the join, because the model of
-  ``mtf_stub_fmt`` is written from its netlist before any hold repair. The
-  minimum input delay of 0.25 ns only steers the hold repair of its layout.
-- At the fast corner the earliest unit input is reached 0.23 ns after the
-  clock (``s_raw_stub`` of ``mtf_stub_fmt``), below the 0.5 ns minimum input
-  delay that every unit assumes. Ahead of layout every such path meets hold
-  except ``geo_wdata``, but the layout of a unit repairs hold against the
-  later arrival.
-- No other unit input has logic at both ends of its worst path (3,024 part
-  input pins).
+- Before the glue was repaired, the model of ``mtf_kf`` gave -6.37 ns on
+  ``s_job_valid[0]``. That pin drove the select of the arrival mux without a
+  buffer and presented 1.70 pF, so the path read as logic at both ends. With
+  the glue repaired it has +5.57 ns and arrives 0.36 ns after the clock.
+- The worst input of the ``mtf_kf`` glue is ``s_job_tag[1]`` to
+  ``owed_reg``, with +1.25 ns against the assumed 3.75 ns in its join
+  (``make build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``). The
+  netlist run with the engines as shells gives the same figure (``make
+  synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SIZE=small
+  SYNTH_SHELLS=mtf_kf_engine SYNTH_JOIN=netlists``).
+- Before its hold repair, ``mtf_stub_fmt`` has -0.13 ns of hold on
+  ``geo_wdata`` at the fast corner, and the repair starts from -0.73 ns on
+  the SRAM data pins at the slow corner. It adds 216 cells. The join then
+  gives ``geo_wdata`` +0.42 ns of hold at the fast corner and +0.53 ns at
+  the slow corner.
+- The run fails on hold at the slow corner. In ``mtf_stub_fmt`` the module
+  field of ``s_raw_stub`` and the register address ``geo_addr`` reach the
+  SRAM address pins through the address mux, with no flop between. The SRAM
+  needs more hold time at the slow corner, and the repair of the unit meets
+  it for inputs that arrive 0.5 ns after the clock. The flops of
+  ``mtf_link_rx`` and ``mtf_regs`` drive these pins from 0.26 ns, so 14
+  inputs miss, from -0.04 to -0.23 ns (eight of ``s_raw_stub`` and six of
+  ``geo_addr``). The layout of ``mtf_stub_fmt`` repairs against the same
+  0.5 ns with its 0.2 ns margin, which covers arrivals from 0.3 ns, still
+  later than these.
+- The same ``s_raw_stub`` path is the worst at the fast corner, where it
+  meets hold by 0.04 ns with an ideal clock. That leaves no room for skew
+  between the clock trees of ``mtf_link_rx`` and ``mtf_stub_fmt``.
+- No unit input has logic at both ends of its worst path (3,024 part input
+  pins).
 
 Inside ``mtf_kf`` each engine takes ``start`` from its own flop
 (``eng_start_reg``), loaded with the decoded start of the next cycle, so the
 engine boundary has logic on the engine side only. At the small size there
 is one engine pair and the pair compare folds to a constant, so the start
 pin came straight from a flop with the earlier lane and pair registers too.
-The small join gives +4.28 ns on it either way (``make
+The small join gives +4.19 ns on it with the glue repaired (``make
 build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``).
 
 The full-size model of ``mtf_kf_engine`` is built by ``make
@@ -135,10 +166,10 @@ path at an engine pin is the start, with +4.33 ns from
 gave +3.79 ns from ``st_pair_reg[0]`` through the pair compare to the start
 of engine 2.
 
-The full-size join also has -256.73 ns from ``pend_rd_reg`` into
-``u_prep1`` inside the unrepaired glue, so the full-size ``mtf_kf`` model is
-of no use for timing the top until the glue is repaired before the model is
-written. The only other full-size models are those of ``mtf_regs`` and
+The full-size join also had -256.73 ns from ``pend_rd_reg`` into
+``u_prep1`` inside the glue, before the join repaired it. The join has not
+been run at full size since, so there is no full-size ``mtf_kf`` model fit
+for timing the top. The only other full-size models are those of ``mtf_regs`` and
 ``mtf_ht_readout``, and a two-cell netlist of them gave +6.00 ns on
 ``cfg_r_nom``.
 
@@ -288,10 +319,12 @@ and reports.
 - The flow's ``REMOVE_ABC_BUFFERS`` was not used. It is deprecated, and it
   only removes the buffers at the floorplan, so the synthesized netlist
   would still hold them.
-- The RAM pieces are given by width in the ``Makefile``, as the small-size
-  values of ``KF_OP_W``, ``KF_META_W``, ``2 KF_PS_W`` and ``2 KF_XS_W + 1``
-  with ``KF_RING`` words. Nothing checks them against the engine, so they
-  must be changed with ``rtl/mtf_defs.vh``.
+- The ``WIDTH`` and ``DEPTH`` of each RAM piece are read from the engine
+  when the run starts. The ``Makefile`` elaborates ``mtf_kf_engine`` with
+  slang at ``PNR_SIZE`` and takes the parameters of the piece's instance
+  (``u_p_ram`` for ``mtf_kf_p_ram``), so the pieces follow
+  ``rtl/mtf_defs.vh``. At the small size they are 87, 40, 242 and 129 bits
+  of 16 words, the values that were written in by hand before.
 - The floorplan adds one tie cell for every flop whose reset pin is tied
   off, so a piece has more instances there than cells after synthesis.
 
