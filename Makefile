@@ -273,9 +273,10 @@ elab-small:
 # cell, and a part with parts of its own (mtf_ht, mtf_kf) gets its model the
 # same way. syn/join.tcl links the models in OpenROAD, repairs the glue as
 # the timing step repairs a unit, and reports the worst path between parts at
-# the slow corner for setup and the fast corner for hold, the paths with
-# logic at both ends of the boundary, and the worst setup and hold path into
-# each pin group of SYNTH_WATCH.
+# the slow corner for setup and at both corners for hold, the paths with
+# logic at both ends of the boundary, and the worst setup and hold paths
+# into each pin group of SYNTH_WATCH. It fails on any negative slack at a
+# part.
 # SYNTH_SIZE=small builds the MTF_SMALL configuration in build/synth_small/.
 SYNTH_TOP ?= mtf_top
 SYNTH_LIST ?= rtl/mtf_top.f
