@@ -17,14 +17,15 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 
-# The geometry write data runs from a flop in mtf_regs to the SRAM data pins
-# of mtf_stub_fmt with no logic between, 0.27 ns after the clock at the fast
-# corner when the top is timed from the unit models. Its minimum delay is set
-# below that, so the hold repair of mtf_stub_fmt covers the path.
-set geo_data [get_ports -quiet geo_wdata*]
-if {[llength $geo_data] > 0} {
-  set_input_delay -min 0.25 -clock clk $geo_data
+# The SRAM pins of mtf_stub_fmt are fed from its inputs through the address
+# and data muxes only, and the SRAMs need more hold time than a flop. The
+# flops of mtf_link_rx and mtf_regs reach these inputs from 0.23 ns after the
+# clock at the fast corner when the top is timed from the unit models, so
+# the unit's hold repair works against 0.2 ns on every input.
+if {$::env(DESIGN_NAME) == "mtf_stub_fmt"} {
+  set_input_delay -min 0.2 -clock clk $data_inputs
 }
+
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
