@@ -21,9 +21,9 @@ timing: smtbmc bitwuzla
 
 [script]
 frame: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
-order: read_slang -DMTF_SMALL -DONE_RESET -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
-due: read_slang -DMTF_SMALL -DONE_RESET -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
-timing: read_slang -DMTF_SMALL -DREADY_HIGH -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
+order: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
+due: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
+timing: read_slang -DMTF_SMALL -DINVARIANTS -DTIMING_INVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
 hierarchy -top contract_mtf_out_unit
 proc
 async2sync
@@ -31,10 +31,10 @@ flatten
 opt_clean
 
 # Assertions of the task
-frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last
-order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches n:*inv_* n:*inv_owed* %d
+frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last n:*idle_in_reset
+order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches n:*abort_first n:*abort_fields n:*inv_* n:*inv_owed* %d
 due: select -set keep n:*header_after_due n:*inv_*
-timing: select -set keep n:*header_on_grid n:*header_on_time n:*frame_no_gap n:*track_within_count n:*trailer_complete n:*inv_* n:*inv_mark_* %d n:*inv_owed* %d
+timing: select -set keep n:*header_on_grid n:*header_on_time n:*abort_on_time n:*frame_no_gap n:*track_within_count n:*trailer_complete n:*inv_* n:*inv_mark_* %d n:*inv_owed* %d
 delete t:$assert @keep %d
 # The due task rests on the invariants that the order task proves
 due: chformal -assert2assume n:*inv_* n:*inv_owed* %d
@@ -110,9 +110,7 @@ module contract_mtf_out_unit (
   logic stat_track_sent;
 
   // Both resets in the first cycle, free afterwards. The frame reset comes
-  // only with the datapath reset, as in mtf_top. The induction tasks reset
-  // once, and the timing task holds tready high, since its properties hold
-  // only while tready has been high since reset.
+  // only with the datapath reset, as in mtf_top.
   logic init_reg = 1'b1;
 
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -120,12 +118,6 @@ module contract_mtf_out_unit (
   always_comb begin
     if (init_reg) assume (!rst_n && !frame_rst_n);
     if (!frame_rst_n) assume (!rst_n);
-`ifdef ONE_RESET
-    if (!init_reg) assume (rst_n && frame_rst_n);
-`endif
-`ifdef READY_HIGH
-    if (!init_reg) assume (rst_n && frame_rst_n && m_axis_tready);
-`endif
   end
 
   mtf_out u_dut (.*);
@@ -134,15 +126,17 @@ module contract_mtf_out_unit (
 
   // INDUCTION INVARIANTS
 `ifdef INVARIANTS
-`ifdef READY_HIGH
+`ifdef TIMING_INVARIANTS
   localparam bit TIMING = 1'b1;
-
-  always_comb begin
-    if (rst_n) inv_ready : assert (u_contract.ready_reg);
-  end
 `else
   localparam bit TIMING = 1'b0;
 `endif
+
+  // The frame flags keep their value through a reset of rst_n alone, so
+  // they are tied in reset cycles as well
+  always_comb begin
+    if (!init_reg) inv_frame_same : assert (u_contract.frame_open_reg == u_dut.frame_open_reg);
+  end
 
   mtf_out_contract_inv #(
       .TIMING(TIMING)
@@ -160,6 +154,7 @@ module contract_mtf_out_unit (
       .beats         (u_contract.beats_reg),
       .first_header  (u_contract.first_header_reg),
       .after_reset   (u_contract.after_reset_reg),
+      .resumed       (u_contract.resumed_reg),
       .ready         (u_contract.ready_reg),
       .owed          (u_contract.owed_reg),
       .now           (u_dut.now_reg),

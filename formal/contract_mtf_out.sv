@@ -105,6 +105,12 @@ module mtf_out_contract #(
   assign trailer_sent = m_axis_tdata[OTRL_NSENT_LSB+:NCAND_W];
   assign header_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
 
+  // counts, event ID and tag of an abort trailer
+  logic abort_clear;
+
+  assign abort_clear = trailer_sent == '0 && m_axis_tdata[OTRL_NCUT_LSB+:NCAND_W] == '0 &&
+      m_axis_tdata[OTRL_EVENT_LSB+:EVENT_ID_W] == '0 && trailer_tag == '0;
+
   // FRAME AT THE RECEIVER
   // The receiver keeps its open frame through a reset of one domain alone,
   // so the frame flag follows frame_rst_n and the rest follows rst_n.
@@ -114,6 +120,7 @@ module mtf_out_contract #(
   logic [NCAND_W-1:0] beats_reg;
   logic first_header_reg;
   logic after_reset_reg;  // no beat accepted since reset
+  logic resumed_reg;  // past the first cycle after reset
   logic ready_reg;  // tready high since reset
 
   always_ff @(posedge clk) begin
@@ -126,8 +133,10 @@ module mtf_out_contract #(
     if (!rst_n) begin
       first_header_reg <= 1'b1;
       after_reset_reg <= 1'b1;
+      resumed_reg <= 1'b0;
       ready_reg <= 1'b1;
     end else begin
+      resumed_reg <= 1'b1;
       if (transfer) after_reset_reg <= 1'b0;
       if (transfer && header_out) first_header_reg <= 1'b0;
       ready_reg <= ready_reg && m_axis_tready;
@@ -246,10 +255,15 @@ module mtf_out_contract #(
   `MTF_OUT_GUARANTEE(trailer_tag_matches, !trailer_out || abort_out || trailer_tag == frame_tag_reg)
   `MTF_OUT_GUARANTEE(trailer_count, !trailer_out || abort_out || trailer_sent == beats_reg)
   `MTF_OUT_GUARANTEE(abort_after_reset, !abort_out || after_reset_reg)
+  `MTF_OUT_GUARANTEE(abort_first, !(m_axis_tvalid && after_reset_reg && frame_open_reg) || abort_out)
+  `MTF_OUT_GUARANTEE(abort_fields, !abort_out || abort_clear)
   `MTF_OUT_GUARANTEE(trailer_last, !m_axis_tvalid || m_axis_tlast == trailer_out)
   `MTF_OUT_GUARANTEE(header_on_grid, !(ready_reg && header_out) || header_due)
   `MTF_OUT_GUARANTEE(header_on_time, !(ready_reg && header_due) || due_header_ok)
-  // A frame left open by a reset gets its abort trailer one cycle late
+  // A frame left open by a reset gets its abort trailer in the second cycle
+  // after reset, one cycle late for the frame
+  `MTF_OUT_GUARANTEE(abort_on_time,
+                     !(ready_reg && frame_open_reg && after_reset_reg && resumed_reg) || abort_out)
   `MTF_OUT_GUARANTEE(frame_no_gap,
                      !(ready_reg && frame_open_reg && !after_reset_reg) || track_out || trailer_out)
   `MTF_OUT_GUARANTEE(track_within_count,
@@ -258,5 +272,12 @@ module mtf_out_contract #(
                      !(ready_reg && trailer_out && !abort_out) || trailer_sent == frame_tracks_reg)
 
 `undef MTF_OUT_GUARANTEE
+
+  // The only guarantee that holds in reset as well
+  if (UNIT_PROOF) begin : g_unit_idle_in_reset
+    idle_in_reset : assert property (@(posedge clk) rst_n || !m_axis_tvalid);
+  end else begin : g_top_idle_in_reset
+    idle_in_reset : assume property (@(posedge clk) rst_n || !m_axis_tvalid);
+  end
 
 endmodule

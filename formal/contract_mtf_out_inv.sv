@@ -16,6 +16,7 @@ module mtf_out_contract_inv #(
     beats,
     first_header,
     after_reset,
+    resumed,
     ready,
     owed,
     now,
@@ -76,6 +77,7 @@ module mtf_out_contract_inv #(
   localparam [2:0] ST_RESUME = 3'd0;
   localparam [2:0] ST_IDLE = 3'd1;
   localparam [2:0] ST_TRACK = 3'd2;
+  localparam [2:0] ST_ABORT = 3'd3;
 
   input logic clk;
   input logic rst_n;
@@ -91,6 +93,7 @@ module mtf_out_contract_inv #(
   input logic [NCAND_W-1:0] beats;
   input logic first_header;
   input logic after_reset;
+  input logic resumed;
   input logic ready;
   input logic [OWED_W-1:0] owed;
   // due queue
@@ -205,7 +208,7 @@ module mtf_out_contract_inv #(
   logic [TAG_W-1:0] last_due_tag;
   logic [TAG_W-1:0] next_due_tag;
 
-  assign header_waiting = state == ST_IDLE ||
+  assign header_waiting = state == ST_IDLE || state == ST_ABORT ||
       (state == ST_TRACK && out_valid && out_user == OBEAT_HEADER);
   assign last_due_tag = due_records != '0 ? rec_tag[rec_due[REC_W-1:0]-REC_W'(1)] :
       first_header ? '1 : frame_tag;
@@ -324,7 +327,9 @@ module mtf_out_contract_inv #(
   // FRAME STATE
   // Idle: no beat, or the trailer of the frame open at the receiver. Track:
   // the head record's header waits in the output register, or its frame is
-  // open with the tracks sent counted.
+  // open with the tracks sent counted. A frame that a reset left open at the
+  // receiver stays open through the first cycle after reset, then waits for
+  // its abort trailer.
   logic [TAG_W-1:0] out_header_tag;
   logic [CNT8_W-1:0] out_header_dropped;
   logic [NCAND_W-1:0] out_header_tracks;
@@ -332,6 +337,8 @@ module mtf_out_contract_inv #(
   logic [NCAND_W-1:0] out_trailer_sent;
   logic idle_ok;
   logic track_ok;
+  logic abort_ok;
+  logic frame_ok;
 
   assign out_header_tag = out_data[OHDR_TAG_LSB+:TAG_W];
   assign out_header_dropped = out_data[OHDR_DROPPED_LSB+:CNT8_W];
@@ -350,15 +357,24 @@ module mtf_out_contract_inv #(
        (out_valid ? out_user == OBEAT_TRACK && sent != '0 && beats == sent - 1'b1 :
         beats == sent));
 
+  assign abort_ok = out_valid && out_user == OBEAT_TRAILER && out_data[OTRL_ABORT_BIT] &&
+      out_data[OTRL_NSENT_LSB+:NCAND_W] == '0 && out_data[OTRL_NCUT_LSB+:NCAND_W] == '0 &&
+      out_data[OTRL_EVENT_LSB+:EVENT_ID_W] == '0 && out_trailer_tag == '0 && frame_open;
+  assign frame_ok = !frame_open ||
+      (after_reset ? state == ST_RESUME || state == ST_ABORT : !first_header);
+
   always_comb begin
     if (rst_n) begin
-      inv_frame_flag : assert (out_frame_open == frame_open &&
-                               (!frame_open || (!first_header && !after_reset)));
+      inv_frame_flag : assert (out_frame_open == frame_open && (!after_reset || first_header) &&
+                               frame_ok);
       inv_state : assert (state == ST_IDLE || state == ST_TRACK ||
-                          (state == ST_RESUME && !out_valid && !frame_open && records == '0 &&
-                           seen == '0 && first_header));
+                          (state == ST_RESUME && !out_valid && records == '0 && seen == '0 &&
+                           after_reset) ||
+                          (state == ST_ABORT && after_reset));
+      inv_resumed : assert (resumed == (state != ST_RESUME));
       inv_idle : assert (state != ST_IDLE || idle_ok);
       inv_track : assert (state != ST_TRACK || track_ok);
+      inv_abort : assert (state != ST_ABORT || abort_ok);
     end
   end
 
@@ -465,7 +481,10 @@ module mtf_out_contract_inv #(
         inv_no_drop : assert (stored == in_queue && pending_drop == '0 && owed == '0 &&
                               due_records <= (REC_W + 1)'(1) && tokens <= (TOKQ_W + 1)'(1));
         inv_due_head : assert (due_records == '0 || head_ok);
-        inv_sent_head : assert (due_records != '0 || state == ST_RESUME || sent_ok);
+        inv_sent_head : assert (due_records != '0 || state == ST_RESUME || state == ST_ABORT ||
+                                sent_ok);
+        inv_abort_early : assert (state != ST_ABORT ||
+                                  (seen[DEPTH-1:1] == '0 && (!seen[0] || age[0] == AGE_W'(1))));
         inv_prefetch : assert (prefetch_ok);
       end
     end
