@@ -1228,19 +1228,22 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
    * - ``event_once``
      - ``mtf_top`` from the lane and APB ports to the output port, with the
        nine units of the event path replaced by their contracts (see
-       `Composition of event_once`_). The 14 properties of the old wrapper:
-       headers in tag order (unless ``DROPPED`` is saturated), at most
-       ``N_TRACK`` tracks, frames of a header, its tracks and a trailer with
-       ``tlast`` that carries the header's tag and counts the tracks sent,
-       and with ``tready`` high since reset headers only in due cycles of the
-       slot grid, no gaps, and the lane 0 header of every slot giving one
-       frame whose header leaves in cycle ``S + D_OUT`` with the slot's tag
-       and the lane's IDs, its tracks and its trailer. Also every input
-       assumption of every contract.
+       `Composition of event_once`_), with a reset of ``rst_n`` alone or
+       of both inputs allowed in any cycle after power-up. The 14
+       properties of the old wrapper: headers in tag order (unless
+       ``DROPPED`` is saturated), at most ``N_TRACK`` tracks, frames of a
+       header, its tracks and a trailer with ``tlast`` that carries the
+       header's tag and counts the tracks sent, and with ``tready`` high
+       since reset headers only in due cycles of the slot grid, no gaps,
+       and the lane 0 header of every slot giving one frame whose header
+       leaves in cycle ``S + D_OUT`` with the slot's tag and the lane's
+       IDs, its tracks and its trailer. Two more for a frame cut by a
+       reset: the abort trailer ahead of any other beat, and no abort
+       trailer later. Also every input assumption of every contract.
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.0 min
+     - 1.4 min
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1374,26 +1377,31 @@ input marker of the unit. Age 1 is the cycle after it.
    * - ``mtf_out``
      - The selection result of every record exactly at age 224
        (``S_F + 262``) with its tag and at most ``N_TRACK`` tracks. The
-       frame reset comes only with the datapath reset.
+       frame reset comes only with the datapath reset. The reset is free
+       after the first cycle, and records are assumed apart and in tag order
+       only since the last reset.
      - Task ``frame``: tracks and trailers only inside a frame, ``tlast`` on
-       trailers only, the trailer counting the tracks sent, and an abort
-       trailer only as the first beat after a reset. Task ``order``: headers
-       in tag order (the previous tag plus one plus ``DROPPED``, 0 first
-       after reset, unless ``DROPPED`` is saturated at 255), at most
-       ``N_TRACK`` tracks, no header inside a frame, and the trailer with
-       the frame's tag. Task ``due``, under any ``tready``: every header,
-       and the events it counts as dropped, have reached age 228 (a count
-       of the due records less the headers sent and their ``DROPPED``).
-       Task ``timing``, while ``tready`` has been high since reset: a header
-       only at age 228 of some record (``S_F + 266``, that is
-       ``S + D_OUT``), and at that age the record's header with its tag and
-       event and bunch IDs, no gap in a frame (a frame left open by a reset
-       waits one cycle for its abort trailer), no track past the header's
-       count, and the trailer counting every track of the header.
+       trailers only, the trailer counting the tracks sent, an abort
+       trailer only as the first beat after a reset, and ``tvalid`` low in
+       every reset cycle. Task ``order``: headers in tag order (the previous
+       tag plus one plus ``DROPPED``, 0 first after reset, unless
+       ``DROPPED`` is saturated at 255), at most ``N_TRACK`` tracks, no
+       header inside a frame, the trailer with the frame's tag, and after a
+       reset that left a frame open the abort trailer (counts, event ID and
+       tag zero) ahead of any other beat. Task ``due``, under any
+       ``tready``: every header, and the events it counts as dropped, have
+       reached age 228 (a count of the due records less the headers sent
+       and their ``DROPPED``). Task ``timing``, while ``tready`` has been
+       high since the last reset: a header only at age 228 of some record
+       (``S_F + 266``, that is ``S + D_OUT``), and at that age the record's
+       header with its tag and event and bunch IDs, the abort trailer of a
+       frame left open in the second cycle after reset, no gap in any other
+       frame, no track past the header's count, and the trailer counting
+       every track of the header.
      - ``frame``: abc pdr after ``scorr`` and ``dc2``, prove. ``order``,
        ``due`` and ``timing``: smtbmc bitwuzla, prove, k-induction depth 1
-       with invariants, one reset. ``order`` and ``due`` take any
-       ``tready``, ``timing`` holds it high
+       with invariants. All four tasks take any ``tready`` and a reset in
+       any cycle
 
 The cuts remove what no marker depends on. ``mtf_link_rx`` has the stub
 words and the head of each deskew FIFO cut, ``mtf_stub_fmt`` the geometry
@@ -1480,10 +1488,10 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
      - PASS
      - 0.4 min
    * - ``contract_mtf_out``
-     - PASS (all four tasks)
-     - 5.9 and 6.6 min in two runs (``-j 2``): ``frame`` 13 to 15 s,
-       ``order`` 5.9 to 6.6 min, ``due`` 1.2 to 1.3 min, ``timing`` 2.1 to
-       2.2 min
+     - PASS (all four tasks, reset free)
+     - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
+       1.5 min, ``timing`` 3.3 min. CPU time 7.5 min for ``order``, at most
+       2.5 min for each of the others
 
 All four tasks of ``mtf_out`` are decided for every reachable state. The
 ``order``, ``due`` and ``timing`` tasks are k-inductions of depth 1. They
@@ -1495,11 +1503,39 @@ history of the contract. The ``due`` task takes the invariants that the
 the count of events owed and ``header_after_due``. In one task with the
 ``order`` invariants the count did not finish: a form that sums over the
 record FIFO was stopped after 15 minutes, and the ghost marks after 5.
-These three tasks apply one reset, at power-up, as ``event_once`` does. The
-``frame`` task alone leaves the reset free, so after a reset in mid-traffic
-only the framing is proven, and the order and timing guarantees are checked
-in simulation, where the contract is bound into ``mtf_out``. The bounded
-``out_frames`` proof stays as it was.
+Every task resets in the first cycle and leaves ``rst_n`` free after it,
+with ``frame_rst_n`` low only together with ``rst_n``, so the guarantees
+hold after a reset in mid-traffic. A reset empties the contract's record
+history and its count of events owed, and the records after it may come at
+any phase, as they do when the slot timer relocks on the first header after
+the reset. After a reset the contract promises the following:
+
+- ``tvalid`` is low in every reset cycle.
+- If ``rst_n`` fell alone while the receiver had a frame open, the abort
+  trailer is the first beat. With ``tready`` high since the reset it is on
+  the port in the second cycle after it. No abort trailer is sent
+  otherwise.
+- An event whose record came before the reset sends no header after it.
+  A frame that the reset cut is closed by the abort trailer only. This
+  rests on ``header_after_due``, which excepts a header with ``DROPPED``
+  saturated at 255.
+- Events whose records come after the reset leave in tag order from tag 0,
+  no header before age 228 of its record. With ``tready`` high since the
+  reset each header is on the port exactly at that age, and its tracks and
+  trailer follow without a gap.
+
+A reset clears every control register of ``mtf_out``. The flops it leaves
+alone (record fields, due stamps, token tags, prefetch data, output data)
+are read only through pointers that it clears, so the state after a reset
+is a power-up state apart from the receiver's open frame. The invariants
+therefore only had to cover the two states of the frame sequence that a
+cut frame adds: ``ST_RESUME`` with the frame still open, and ``ST_ABORT``
+with the abort trailer in the output register. The open-frame flag of the
+contract is tied to that of the unit in reset cycles as well, because
+neither is cleared by ``rst_n`` alone. The ``timing`` task no longer holds
+``tready`` high. Its properties and its ``inv_`` invariants are guarded by
+``tready`` having been high since the last reset. The bounded
+``out_frames`` proof stays as it was, with one reset.
 
 The count of events owed in the contract was 9 bits wide. Under a long stall
 with drops spread over several records, more than 511 events can be due and
@@ -1530,7 +1566,11 @@ For ``mtf_out`` two deliberate test bugs in copies of ``mtf_out.v`` were run
 against the induction tasks: the due queue stamp one cycle short makes the
 ``timing`` task end undecided on ``inv_slot``, and ``DROPPED`` one too high
 makes the ``order`` task end undecided on ``inv_chain`` and
-``inv_mark_chain``. A depth-1 induction reports such a bug as a failed
+``inv_mark_chain``. A third copy, whose frame sequence goes from
+``ST_RESUME`` to ``ST_IDLE`` with a frame open and so sends no abort
+trailer, makes the ``order`` task end undecided on ``inv_frame_flag`` and
+``inv_idle`` within 12 s. A trace of it from reset needs a header, the
+reset and the next header, some 460 cycles, and was not run. A depth-1 induction reports such a bug as a failed
 induction step, not as a trace from reset. These copies are not part of
 ``make formal``.
 
@@ -1577,6 +1617,21 @@ Three properties of the old wrapper changed:
   the ``mtf_out`` contract does. After more than 255 dropped events in a row
   the tag gap is no longer counted.
 
+A free input of the wrapper starts a reset in any cycle after power-up.
+``rst_n`` is then low for two cycles, and a second free input chooses
+whether ``presetn`` falls with it. The wrapper's cycle count, slot grid and
+tracked event start again, so the slot timer relocks on the first lane
+header after the reset, and the event picked before it is dropped from the
+properties. Events released after the reset are tracked as after power-up.
+The contracts are reset by the synchronized datapath reset, so the
+invariants apply from its release, as at power-up. A frame cut by ``rst_n``
+alone stays open at the receiver. The wrapper's open-frame flag therefore
+follows ``frame_rst_n`` of ``mtf_top``, as the contract's does. The trailer
+checks leave out the abort trailer, and ``frame_no_gap`` waits for it. The
+black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
+could open or close a frame at the receiver. The contract's guarantee that
+``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
+
 Depths
 ~~~~~~
 
@@ -1616,13 +1671,16 @@ Each wrapper assumes only what the specification gives the inputs:
   (``SKEW_MAX`` cycles either side of the slot centre, the first header
   locking the grid), at most one per lane and window, and one from lane 0 in
   every window, so that every slot releases an event and lane 0 holds the
-  reference IDs. Stub, trailer and other beats are free in every cycle, so
-  CRC, count, protocol and truncation errors are all in the proof.
+  reference IDs. Stub, trailer and other beats are free in every cycle
+  from cycle 8 after every reset on, so CRC, count, protocol and truncation
+  errors are all in the proof. Before that the lanes are idle.
 - APB of ``event_once``: any legal APB4 sequence, idle for the first four
-  cycles. ``CTRL.EN`` is set by cycle 8, when the lanes may start, and
-  ``CTRL`` is not written after that, so the slot timer never unlocks. Every
-  other register and table, and the geometry and scattering tables from
-  their arbitrary start values, are free.
+  cycles after power-up. A transfer under way at a later reset is held
+  through it. ``CTRL.EN`` is set by cycle 8, when the lanes may start, and
+  ``CTRL`` is not written after that, so the slot timer unlocks only in a
+  reset. After a reset of both inputs ``CTRL.EN`` must be set again by
+  cycle 8. Every other register and table, and the geometry and scattering
+  tables from their arbitrary start values, are free.
 - Unit proofs: event starts (``S_F``, rz_filter markers) at least
   ``EVENT_PERIOD`` cycles apart with tags counted up by one, formatted stubs
   in the stub window ``S_F`` to ``S_F + T_STUB_CLOSE``, the close of the
@@ -1685,9 +1743,11 @@ event. These abstractions are used:
 - ``stub_buf_banks`` compares four bits of the replayed stub (bits 0 and 1,
   the window-valid bit and the overlap bit) with the stored one, which keeps
   the other RAM bits out of the proof. The RAM stores every bit alike.
-- ``event_once`` applies one reset, at power-up, as the old wrapper did.
-  The unit contract proofs leave the reset free after the first cycle, so
-  every unit guarantee also holds after a reset in mid-event.
+- ``event_once`` resets both inputs at power-up and allows a reset of
+  ``rst_n`` alone or of both inputs in any later cycle (see
+  `Composition of event_once`_). The unit contract proofs leave the reset
+  free after the first cycle, so every unit guarantee also holds after a
+  reset in mid-event.
 - ``kf_retire`` is an induction, where a free reset costs nothing, so like
   the other unit proofs it resets in the first cycle and leaves the reset
   free after it.
@@ -1843,11 +1903,22 @@ there, which the contract now counts without that delay. The bound
 checkers of the simulation (see `Checks`_) assert every contract
 property of every unit, assumptions included, on the RTL in every case.
 
+For the resets, a second copy with two probes was run with ``bmc3 -a`` to
+120 steps. Each probe fails when a reset comes after a raw start, of
+``rst_n`` alone for one and of both inputs for the other, and a record
+reaches ``mtf_out`` after it. Both fail at step 87, so the chain stays
+reachable through a reset of either kind that cuts an event in flight and
+through the relock of the slot timer after it. This copy is not part of
+``make formal``.
+
 No cover or planted assertion was run on the induction tasks of
 ``contract_mtf_out``, whose base case checks only the reset state. The
 earlier bounded run of the ``order`` task went 229 steps from reset under the
 same assumptions without a conflict, and the contract's assumptions hold as
-assertions in the simulation cases, where every event leaves a frame.
+assertions in the simulation cases, where every event leaves a frame. The
+free reset only adds traces. The harness fixes the reset in the first cycle
+alone and lets ``frame_rst_n`` fall only with ``rst_n``, and the input
+assumptions restart with the reset.
 
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1856,13 +1927,17 @@ Known failures and limits
   where lane 0 wins every vote (two lanes, the lower lane on a tie). With
   12 lanes the close carries the majority IDs, and the bound checker
   compares them with lane 0 only where every header of the window agrees.
-- The ``order``, ``due`` and ``timing`` guarantees of the ``mtf_out``
-  contract are proven with one reset at power-up. ``event_once`` assumes
-  them under the same single reset. After a reset in mid-traffic they are
-  checked only in simulation.
-- ``event_once`` resets only at power-up and keeps the slot timer locked
-  (no relock, ``CTRL.EN`` constant, a lane 0 header in every window, no late
-  header).
+- ``event_once`` relocks the slot timer only after a reset. Between resets
+  it keeps the timer locked (no ``CTRL.RELOCK``, ``CTRL.EN`` constant, a
+  lane 0 header in every window, no late header). After every reset the
+  lanes are idle until cycle 8, so no lane header is taken in the first 4
+  cycles with ``s_axis_tready`` high, and a frame that a lane had open at
+  the reset is not continued.
+- No cover or planted check reaches the abort trailer in a formal run. It
+  needs a header on the port before the reset, some 230 cycles after the
+  first record. The ``reset_mid_frame`` and ``reset_dp`` cases reach it in
+  simulation with the ``mtf_out`` contract bound, its assumptions checked
+  as assertions.
 - A net split into bits no longer matches the witness map of SymbiYosys, so
   a failing assertion in the scripts of ``kf_retire``, ``ht_readout_once``
   and ``contract_mtf_ht`` ends as ``DONE (ERROR)`` with a witness signal mismatch instead of a trace. It still fails the

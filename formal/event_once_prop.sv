@@ -13,7 +13,9 @@ module event_once_prop (
     pwdata,
     pstrb,
     pprot,
-    pick
+    pick,
+    restart,
+    restart_regs
 );
 
   `include "mtf_defs.vh"
@@ -43,8 +45,11 @@ module event_once_prop (
   input logic [3:0] pstrb;
   input logic [2:0] pprot;
   input logic pick;  // selects the tracked event at its lane 0 header
+  input logic restart;  // reset from the next cycle on
+  input logic restart_regs;  // the reset is of presetn as well
 
   logic rst_n;
+  logic presetn;
   logic [N_LANE-1:0] s_axis_tready;
   logic [OUT_DATA_W-1:0] m_axis_tdata;
   logic [OUT_USER_W-1:0] m_axis_tuser;
@@ -58,7 +63,7 @@ module event_once_prop (
   mtf_top u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .presetn      (rst_n),
+      .presetn      (presetn),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tlast (s_axis_tlast),
@@ -82,14 +87,22 @@ module event_once_prop (
   );
 
   // RESET
-  // Both resets once, at power-up.
-  logic [CYCLE_W-1:0] cycle_reg = '0;
+  // Both resets at power-up. Afterwards a reset can come in any cycle, of
+  // rst_n alone or of both inputs, for RESET_CYCLES cycles, and the lanes
+  // and the slot grid start again as after power-up.
+  logic [CYCLE_W-1:0] cycle_reg = '0;  // cycles since the last reset
+  logic powered_reg = 1'b0;  // past the power-up reset and the idle APB cycles
+  logic regs_reset_reg;  // the last reset was of both inputs
 
   always_ff @(posedge clk) begin
-    if (cycle_reg != '1) cycle_reg <= cycle_reg + 1'b1;
+    if (restart) cycle_reg <= '0;
+    else if (cycle_reg != '1) cycle_reg <= cycle_reg + 1'b1;
+    if (cycle_reg == CYCLE_W'(RESET_CYCLES + 1)) powered_reg <= 1'b1;
+    if (restart) regs_reset_reg <= restart_regs;
   end
 
   assign rst_n = cycle_reg >= CYCLE_W'(RESET_CYCLES);
+  assign presetn = rst_n || (powered_reg && !regs_reset_reg);
 
   // The output port is checked from the release of the synchronized
   // datapath reset on, because the contract of mtf_out holds from then.
@@ -98,13 +111,15 @@ module event_once_prop (
   assign dp_rst_n = u_dut.dp_rst_n;
 
   // APB
-  // Any legal APB4 sequence, idle during reset. The enable must be set by
-  // the first lane cycle, and CTRL is left alone after it, so the slot timer
-  // never unlocks.
+  // Any legal APB4 sequence, idle during the power-up reset. A transfer under
+  // way at a later reset is held through it. The enable must be set by the
+  // first lane cycle after a reset of the registers, and CTRL is left alone
+  // after it, so the slot timer unlocks only in a reset.
   logic apb_setup_reg = 1'b0;
   logic apb_wait_reg = 1'b0;
   logic [APB_ADDR_W+32+4+3:0] apb_hold_reg;
   logic [APB_ADDR_W+32+4+3:0] apb_now;
+  logic enabled_reg = 1'b0;
 
   assign apb_now = {pwrite, paddr, pwdata, pstrb, pprot};
 
@@ -112,13 +127,17 @@ module event_once_prop (
     apb_setup_reg <= psel && !penable;
     apb_wait_reg <= psel && penable && !pready;
     apb_hold_reg <= apb_now;
+    if (restart && restart_regs) enabled_reg <= 1'b0;
+    else if (cycle_reg >= CYCLE_W'(LANE_START)) enabled_reg <= 1'b1;
   end
 
   always_comb begin
-    if (!rst_n || cycle_reg < CYCLE_W'(RESET_CYCLES + 2)) assume (!psel);
+    if (!powered_reg) assume (!psel);
     if (apb_setup_reg || apb_wait_reg) assume (psel && penable && apb_now == apb_hold_reg);
     else assume (!penable);
-    if (cycle_reg >= CYCLE_W'(LANE_START)) assume (u_dut.cfg_en && !u_dut.cfg_relock);
+    if (enabled_reg || cycle_reg >= CYCLE_W'(LANE_START)) begin
+      assume (u_dut.cfg_en && !u_dut.cfg_relock);
+    end
   end
 
   // SLOT GRID
@@ -175,6 +194,7 @@ module event_once_prop (
   logic header_out;
   logic track_out;
   logic trailer_out;
+  logic abort_out;
   logic [TAG_W-1:0] header_tag;
   logic [TAG_W-1:0] trailer_tag;
   logic [CNT8_W-1:0] header_dropped;
@@ -183,31 +203,42 @@ module event_once_prop (
   assign header_out = m_axis_tvalid && m_axis_tuser == OBEAT_HEADER;
   assign track_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRACK;
   assign trailer_out = m_axis_tvalid && m_axis_tuser == OBEAT_TRAILER;
+  assign abort_out = trailer_out && m_axis_tdata[OTRL_ABORT_BIT];
   assign header_tag = m_axis_tdata[OHDR_TAG_LSB+:TAG_W];
   assign trailer_tag = m_axis_tdata[OTRL_TAG_LSB+:TAG_W];
   assign header_dropped = m_axis_tdata[OHDR_DROPPED_LSB+:CNT8_W];
   assign header_tracks = m_axis_tdata[OHDR_NTRACKS_LSB+:NTRACKS_W];
 
   // FRAMES
+  // The receiver keeps its open frame through a reset of rst_n alone.
   logic frame_open_reg;
   logic first_header_reg;
+  logic after_reset_reg;  // no beat accepted since reset
   logic [TAG_W-1:0] frame_tag_reg;
   logic [NTRACKS_W-1:0] beats_reg;
 
   always_ff @(posedge clk) begin
-    if (!dp_rst_n) begin
+    if (!u_dut.frame_rst_n) begin
       frame_open_reg <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      if (header_out) frame_open_reg <= 1'b1;
+      if (trailer_out) frame_open_reg <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
       first_header_reg <= 1'b1;
+      after_reset_reg <= 1'b1;
       beats_reg <= '0;
     end else if (m_axis_tvalid && m_axis_tready) begin
+      after_reset_reg <= 1'b0;
       if (header_out) begin
-        frame_open_reg <= 1'b1;
         first_header_reg <= 1'b0;
         frame_tag_reg <= header_tag;
         beats_reg <= '0;
       end
       if (track_out) beats_reg <= beats_reg + 1'b1;
-      if (trailer_out) frame_open_reg <= 1'b0;
     end
   end
 
@@ -227,10 +258,16 @@ module event_once_prop (
   assert property (@(posedge clk) disable iff (!dp_rst_n) !trailer_out || frame_open_reg);
   trailer_tag_matches :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !trailer_out || trailer_tag == frame_tag_reg);
+      !trailer_out || abort_out || trailer_tag == frame_tag_reg);
   trailer_count :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !trailer_out || m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == beats_reg);
+      !trailer_out || abort_out || m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == beats_reg);
+  // A frame cut by a reset is closed by an abort trailer before anything else
+  abort_first :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      !(m_axis_tvalid && after_reset_reg && frame_open_reg) || abort_out);
+  abort_after_reset :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) !abort_out || after_reset_reg);
   trailer_last :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       !m_axis_tvalid || m_axis_tlast == (m_axis_tuser == OBEAT_TRAILER));
@@ -259,7 +296,7 @@ module event_once_prop (
                                      since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
   frame_no_gap :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(ready_reg && frame_open_reg) || (track_out || trailer_out));
+      !(ready_reg && frame_open_reg && !after_reset_reg) || (track_out || trailer_out));
 
   // TRACKED EVENT
   // The lane 0 header of the tracked slot gives the IDs. Its frame header is
@@ -607,14 +644,23 @@ module event_once_prop (
 
   // OUTPUT FRAME INVARIANTS
   // The frame seen here against the frame tracker of the mtf_out contract.
+  // Both open flags keep their value through a datapath reset.
+  always_comb begin
+    inv_power : assert (powered_reg || cycle_reg <= CYCLE_W'(RESET_CYCLES + 1));
+    if (powered_reg || rst_n) begin
+      inv_frame_open : assert (frame_open_reg == u_dut.u_out_contract.frame_open_reg);
+    end
+  end
+
   always_comb begin
     if (dp_rst_n) begin
       inv_frame : assert (frame_open_reg == u_dut.u_out_contract.frame_open_reg &&
           first_header_reg == u_dut.u_out_contract.first_header_reg &&
+          after_reset_reg == u_dut.u_out_contract.after_reset_reg &&
           ready_reg == u_dut.u_out_contract.ready_reg &&
           (first_header_reg || (frame_tag_reg == u_dut.u_out_contract.frame_tag_reg &&
                                 NCAND_W'(beats_reg) == u_dut.u_out_contract.beats_reg)) &&
-          (!frame_open_reg || (!first_header_reg && !u_dut.u_out_contract.after_reset_reg)));
+          (!frame_open_reg || after_reset_reg || !first_header_reg));
       inv_tracked_frame : assert (!(track_reg && ready_reg && age_reg > due_reg &&
           age_reg <= due_reg + AGE_W'(tracks_reg) + 1'b1) ||
           (frame_open_reg && frame_tag_reg == tag_reg &&
