@@ -1243,7 +1243,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.4 min
+     - 1.0 min
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1671,9 +1671,10 @@ Each wrapper assumes only what the specification gives the inputs:
   (``SKEW_MAX`` cycles either side of the slot centre, the first header
   locking the grid), at most one per lane and window, and one from lane 0 in
   every window, so that every slot releases an event and lane 0 holds the
-  reference IDs. Stub, trailer and other beats are free in every cycle
-  from cycle 8 after every reset on, so CRC, count, protocol and truncation
-  errors are all in the proof. Before that the lanes are idle.
+  reference IDs. Stub, trailer and other beats are free in every cycle, so
+  CRC, count, protocol and truncation errors are all in the proof. The
+  lanes are idle only while the datapath is in reset and, after power-up
+  and after a reset of both inputs, until cycle 8, when ``CTRL.EN`` is set.
 - APB of ``event_once``: any legal APB4 sequence, idle for the first four
   cycles after power-up. A transfer under way at a later reset is held
   through it. ``CTRL.EN`` is set by cycle 8, when the lanes may start, and
@@ -1906,7 +1907,8 @@ property of every unit, assumptions included, on the RTL in every case.
 For the resets, a second copy with two probes was run with ``bmc3 -a`` to
 120 steps. Each probe fails when a reset comes after a raw start, of
 ``rst_n`` alone for one and of both inputs for the other, and a record
-reaches ``mtf_out`` after it. Both fail at step 87, so the chain stays
+reaches ``mtf_out`` after it. They fail at step 83 (``rst_n`` alone) and
+87 (both inputs), so the chain stays
 reachable through a reset of either kind that cuts an event in flight and
 through the relock of the slot timer after it. This copy is not part of
 ``make formal``.
@@ -1929,10 +1931,9 @@ Known failures and limits
   compares them with lane 0 only where every header of the window agrees.
 - ``event_once`` relocks the slot timer only after a reset. Between resets
   it keeps the timer locked (no ``CTRL.RELOCK``, ``CTRL.EN`` constant, a
-  lane 0 header in every window, no late header). After every reset the
-  lanes are idle until cycle 8, so no lane header is taken in the first 4
-  cycles with ``s_axis_tready`` high, and a frame that a lane had open at
-  the reset is not continued.
+  lane 0 header in every window, no late header). After power-up and after
+  a reset of both inputs the lanes are idle until cycle 8, so no lane
+  header is taken in the first 4 cycles with ``s_axis_tready`` high.
 - No cover or planted check reaches the abort trailer in a formal run. It
   needs a header on the port before the reset, some 230 cycles after the
   first record. The ``reset_mid_frame`` and ``reset_dp`` cases reach it in

@@ -88,8 +88,8 @@ module event_once_prop (
 
   // RESET
   // Both resets at power-up. Afterwards a reset can come in any cycle, of
-  // rst_n alone or of both inputs, for RESET_CYCLES cycles, and the lanes
-  // and the slot grid start again as after power-up.
+  // rst_n alone or of both inputs, for RESET_CYCLES cycles, and the slot
+  // grid starts again from the next header.
   logic [CYCLE_W-1:0] cycle_reg = '0;  // cycles since the last reset
   logic powered_reg = 1'b0;  // past the power-up reset and the idle APB cycles
   logic regs_reset_reg;  // the last reset was of both inputs
@@ -144,7 +144,8 @@ module event_once_prop (
   // The first header locks the grid, with phase 0 at the slot centre. Each
   // lane sends at most one header per window and only inside windows, and
   // lane 0 sends one in every window, so every slot releases its event and
-  // lane 0 wins the ID vote. Other beats are free.
+  // lane 0 wins the ID vote. Other beats are free. The lanes are idle in
+  // reset, and until the enable is set after a reset of the registers.
   logic [N_LANE-1:0] header_in;
   logic locked_reg;
   logic [PHASE_W-1:0] phase_reg;
@@ -183,7 +184,9 @@ module event_once_prop (
   end
 
   always_comb begin
-    if (!rst_n || cycle_reg < CYCLE_W'(LANE_START)) assume (s_axis_tvalid == '0);
+    if (!dp_rst_n || (!enabled_reg && cycle_reg < CYCLE_W'(LANE_START))) begin
+      assume (s_axis_tvalid == '0);
+    end
     for (int lane = 0; lane < N_LANE; lane++) begin
       if (header_in[lane]) assume (in_window && !seen_reg[lane]);
     end
@@ -507,7 +510,8 @@ module event_once_prop (
       inv_grid_since : assert (phase_reg < PHASE_W'(EVENT_PERIOD) && (locked_reg ?
           (since_lock_reg == '1 || (since_lock_reg % EVENT_PERIOD == CYCLE_W'(phase_reg) &&
                                     TAG_W'(since_lock_reg / EVENT_PERIOD) == slot_reg)) &&
-          (cycle_reg == '1 || int'(cycle_reg) >= LANE_START + int'(since_lock_reg)) &&
+          (cycle_reg == '1 || int'(cycle_reg) >= (enabled_reg ? RESET_CYCLES + 2 : LANE_START) +
+                              int'(since_lock_reg)) &&
           since_lock_reg != '0 :
           since_lock_reg == '0 && slot_reg == '0 && phase_reg == '0 && seen_reg == '0));
       inv_grid_raw : assert (
@@ -647,6 +651,7 @@ module event_once_prop (
   // Both open flags keep their value through a datapath reset.
   always_comb begin
     inv_power : assert (powered_reg || cycle_reg <= CYCLE_W'(RESET_CYCLES + 1));
+    inv_sync : assert (dp_rst_n == (cycle_reg >= CYCLE_W'(RESET_CYCLES + 2)));
     if (powered_reg || rst_n) begin
       inv_frame_open : assert (frame_open_reg == u_dut.u_out_contract.frame_open_reg);
     end
