@@ -1799,14 +1799,17 @@ proved together with the properties, so they assume nothing.
   port and the pending drops following the newest, and the frame state
   against the frame tracker of the contract (idle with no beat or the
   trailer, or the head record's header waiting or its frame open with the
-  tracks counted). For the count of events owed, ghost marks count the
+  tracks counted, and after a reset that cut a frame the resume cycle and
+  the abort trailer waiting). For the count of events owed, ghost marks count the
   events out of the due queue. A due record's mark steps by its
   ``DROPPED`` plus one, a header on the port pays up to its record's mark,
   and the newest mark is at most 256 events per record ahead of each older
-  one, which keeps the count below its cap. With ``tready`` high, every
-  event is stored and at most one is due. Its age gives the frame step, its
-  track set token is live from its selection result on, and the prefetch
-  count, read in flight and fetch index are given for each step.
+  one, which keeps the count below its cap. With ``tready`` high since the
+  last reset, every event is stored and at most one is due. Its age gives
+  the frame step, its track set token is live from its selection result
+  on, and the prefetch count, read in flight and fetch index are given for
+  each step. The abort trailer then waits only in the second cycle after
+  the reset.
 - ``event_once``: the contracts' history registers against each other
   along the chain (start, since and tag registers of neighbouring
   contracts, the shifted start histories, the candidate and replay ages of
@@ -1818,6 +1821,8 @@ proved together with the properties, so they assume nothing.
   centre, the lane 0 ID register of the ``mtf_link_rx`` contract, the held
   close IDs of ``mtf_stub_buf`` and the record entry of ``mtf_out``, and
   the frame at the port to the frame tracker of the ``mtf_out`` contract.
+  The synchronized datapath reset is tied to the cycles since the last
+  reset.
 
 Vacuity
 ~~~~~~~
