@@ -1243,7 +1243,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.0 min
+     - 1.7 min
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1625,9 +1625,14 @@ header after the reset, and the event picked before it is dropped from the
 properties. Events released after the reset are tracked as after power-up.
 The contracts are reset by the synchronized datapath reset, so the
 invariants apply from its release, as at power-up. A frame cut by ``rst_n``
-alone stays open at the receiver. The wrapper's open-frame flag therefore
-follows ``frame_rst_n`` of ``mtf_top``, as the contract's does. The trailer
-checks leave out the abort trailer, and ``frame_no_gap`` waits for it. The
+alone stays open at the receiver. The wrapper's open-frame flag is
+therefore cleared only by a trailer or by both reset inputs low together,
+and an invariant ties it to the contract's flag, which follows
+``frame_rst_n`` of ``mtf_top``. The trailer checks leave out the abort
+trailer, and ``frame_no_gap`` waits for it. A deliberate test bug in a copy
+of ``mtf_top.v`` that clears ``frame_rst_n`` on either reset makes the
+proof end undecided on that invariant within 11 s. The copy is not part of
+``make formal``. The
 black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.

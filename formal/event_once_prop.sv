@@ -213,7 +213,8 @@ module event_once_prop (
   assign header_tracks = m_axis_tdata[OHDR_NTRACKS_LSB+:NTRACKS_W];
 
   // FRAMES
-  // The receiver keeps its open frame through a reset of rst_n alone.
+  // The receiver keeps its open frame through a reset of rst_n alone. It is
+  // closed by a trailer or by both reset inputs low together.
   logic frame_open_reg;
   logic first_header_reg;
   logic after_reset_reg;  // no beat accepted since reset
@@ -221,7 +222,7 @@ module event_once_prop (
   logic [NTRACKS_W-1:0] beats_reg;
 
   always_ff @(posedge clk) begin
-    if (!u_dut.frame_rst_n) begin
+    if (!rst_n && !presetn) begin
       frame_open_reg <= 1'b0;
     end else if (m_axis_tvalid && m_axis_tready) begin
       if (header_out) frame_open_reg <= 1'b1;
