@@ -127,8 +127,8 @@ are wall times on the shared 8-core machine with other jobs running.
 | `ht_readout_once` | readout never emits a cell twice | k-induction 36, cell masks cut | pass | `make formal/ht_readout_once` |
 | `contract_mtf_<unit>` | the event markers of one unit: which event, in order, once, at its fixed offset | abc pdr or k-induction 2 to 36 | pass for `stub_fmt`, `stub_buf`, `ht`, `link_rx` (`stream`, `grid`), `stub_collect`, `rz_filter`, `kf`, `track_sel` | `make formal/contract_mtf_<unit>` |
 | `contract_mtf_link_rx_ids` | each close carries the lane 0 header IDs of its slot | k-induction 2, with proven invariants that tie the slot timer, header flags and votes to the grid | pass, 6 s | `make formal/contract_mtf_link_rx_ids` |
-| `contract_mtf_out` | framing (`frame`), header order (`order`), headers owed under any `tready` (`due`), header time and complete frames (`timing`) | abc pdr, then k-induction 1 with proven invariants on the due queue, record FIFO and frame state | pass, 6 to 7 min | `make formal/contract_mtf_out` |
-| `event_once` | every event leaves exactly once, in order, on time: the chain of contracts with every unit a black box | k-induction 3 | pass, 1.0 min | `make formal/event_once` |
+| `contract_mtf_out` | framing (`frame`), header order (`order`), headers owed under any `tready` (`due`), header time and complete frames (`timing`), with a reset in any cycle and the abort trailer after it | abc pdr, then k-induction 1 with proven invariants on the due queue, record FIFO and frame state | pass, 6.1 min | `make formal/contract_mtf_out` |
+| `event_once` | every event leaves exactly once, in order, on time: the chain of contracts with every unit a black box, with a reset of `rst_n` alone or of both reset inputs in any cycle | k-induction 3 | pass, 1.7 min | `make formal/event_once` |
 | `out_frames` | framing and header time of `mtf_out` alone | bmc 272 (`tready` high) and 240 (any `tready`) | pass | `make formal/out_frames` |
 
 ## Mutants
@@ -287,10 +287,10 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
   lane 0 wins every vote. At 12 lanes the bound checker compares them with
   lane 0 only where every header of the window agrees.
-- `event_once` and the `order`, `due` and `timing` tasks of the `mtf_out`
-  contract apply one reset at power-up and keep the slot timer locked.
-  After a reset in mid-traffic only `frame` is proven, and the rest is
-  checked in simulation.
+- Between resets, `event_once` keeps the slot timer locked (no relock, no
+  change of `CTRL.EN`), and no formal run reaches an abort trailer, which
+  needs about 460 cycles from reset. Only simulation sends one
+  (`reset_mid_frame`, `reset_dp`).
 - The header's DROPPED count saturates at 255, so after 256 or more events
   dropped in a row the next header's tag is not the last one plus one plus
   DROPPED. The order properties make an exception at 255.
