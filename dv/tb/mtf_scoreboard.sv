@@ -375,7 +375,8 @@ package mtf_scoreboard_pkg;
         abort_pending = 1'b0;
         aborts++;
         add_status(ST_OUT_ABORT, 1'b1);
-        note($sformatf("abort trailer %032h", received.data));
+        note($sformatf("abort trailer %032h presented in cycle %0d, taken in cycle %0d",
+                       received.data, received.first, received.cycle));
         if (received.data != OUT_DATA_W'(1) << TRAIL_ABORT_BIT)
           error($sformatf("first beat after reset %032h, expected the abort trailer %032h",
                           received.data, OUT_DATA_W'(1) << TRAIL_ABORT_BIT));

@@ -18,7 +18,9 @@ module tb_top;
     RESET_DATAPATH,
     RESET_MID_FRAME,
     RESET_REGISTERS,
-    RESET_BOTH
+    RESET_BOTH,
+    RESET_OVERLAP,  // presetn falls inside rst_n and rises after it
+    RESET_SEQUENCE  // rst_n pulse, then a presetn pulse before any trailer
   } reset_kind_e;
 
   // CLOCK
@@ -717,7 +719,16 @@ module tb_top;
         "en_stub_window",
         "fit_load_phases",
         "list_full",
-        "kf_sat_phi_edge"
+        "kf_sat_phi_edge",
+        "kf_sat_cot_edge",
+        "reset_dp_edges",
+        "reset_apb_mid_frame",
+        "reset_both_edges",
+        "reset_overlap",
+        "reset_dp_then_apb",
+        "lane_second_header",
+        "lane_reserved_bits",
+        "slot_unlock"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -830,6 +841,12 @@ module tb_top;
       "crc_error": require(count_status(frames, LSTAT_CRC) != 0, "give a CRC error");
       "overlong_frame":
       require(count_status(frames, LSTAT_OVERLONG) != 0, "send an overlong frame");
+      "lane_second_header":
+      require(count_status(frames, LSTAT_TRUNCATED) == 5 && count_tracks(frames) != 0,
+              "cut five frames by a second header");
+      "lane_reserved_bits": require(count_tracks(frames) != 0, "give any track");
+      "slot_unlock":
+      require(stim.slot.size() == 8 && frames.size() == 7, "leave one of eight events late");
       "lane_errors":
       for (int code = LSTAT_MISSING; code <= LSTAT_TRUNCATED; code++)
         require(count_status(frames, code) != 0, $sformatf("give lane status %0d", code));
@@ -966,6 +983,16 @@ module tb_top;
       "kf_saturation":
       require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size(),
               "send a saturated fit in every event");
+      "kf_sat_cot_edge": begin
+        foreach (frames[i])
+          foreach (frames[i].track[j])
+            if (frames[i].track[j][TRK_SAT_BIT]
+                && abs_int(signed_field(frames[i].track[j], TRK_COT_LSB, TRK_COT_W))
+                >= (1 << (TRK_COT_W - 1)) - 1)
+              count++;
+        require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size()
+                && count >= frames.size(), "send a track with a saturated COT in every event");
+      end
       "fit_load_phases": begin
         require(stim.slot.size() == 96 && frames.size() == 96, "hold 96 events");
         foreach (frames[i])
@@ -1076,6 +1103,10 @@ module tb_top;
       error($sformatf("%0d lanes sent late frames, expected one", lanes_late));
     if (case_name == "relock_traffic" && late_total != 2 * N_LANE)
       error($sformatf("%0d late frames after two relocks, expected %0d", late_total, 2 * N_LANE));
+    if (case_name == "slot_unlock" && late_total != N_LANE)
+      error($sformatf("%0d late frames, expected one on every lane", late_total));
+    if (case_name == "lane_second_header" && late_total != 5)
+      error($sformatf("%0d late frames, expected the five second headers", late_total));
     if (case_name == "en_traffic" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
     if (case_name == "fit_load_phases" && sb.frames_dropped != 0)
@@ -1180,6 +1211,26 @@ module tb_top;
     end_checks();
   endtask
 
+  // Register read and write inside rst_n, which the register file serves
+  // without wait states, back to back into a geometry read whose setup
+  // phase is in the first cycle with rst_n high
+  task automatic registers_in_datapath_reset(int unsigned table_addr,
+                                             longint unsigned release_edge);
+    int unsigned gap;
+    gap = apb.gap_cycles;
+    apb.gap_cycles = 0;
+    reg_expect(REG_CHI2_CUT, expected_value(REG_CHI2_CUT), " inside the datapath reset");
+    reg_write(REG_CHI2_CUT, expected_value(REG_CHI2_CUT));
+    if (apb.done_cycle + 1 != release_edge)
+      error($sformatf("bench: write inside rst_n completed in cycle %0d, planned for %0d",
+                      apb.done_cycle, release_edge - 1));
+    apb.allow_wait = 1'b1;
+    apb.read(table_addr, table_data);
+    apb.allow_wait = 1'b0;
+    apb.gap_cycles = gap;
+    table_done = 1'b1;
+  endtask
+
   // RESET IN MID-TRAFFIC
   // The reset comes while a frame is open in the second half of the first
   // stimulus. The second stimulus, run through the model on its own, starts
@@ -1191,16 +1242,33 @@ module tb_top;
     out_frame pre_frames[$];
     out_frame post_frames[$];
     longint unsigned low_edge;
+    longint unsigned first_low;  // rst_n pulse ahead of presetn in RESET_SEQUENCE
     longint unsigned release_edge;
+    longint unsigned open_edge;  // E2, first edge with the logic out of reset
+    longint unsigned sink_free;  // tready back high from the edge after this one
     longint unsigned offset;
     logic [31:0] data;
     int target;
     int unsigned table_addr;
+    int aborts_due;
     bit edges;
     bit held_write;
+    bit stall;  // tready low from the trigger, so the reset cuts a frame with tracks
+    bit held_beat;  // lane beat presented inside the reset
+    bit dp_edges;  // APB transfers inside rst_n and a table read as it ends
+    bit registers;  // presetn falls
+    bit both_low;  // both inputs sampled low at one edge
     lane_beat_t lone_header;
+    lane_beat_t held;
     held_write = case_name == "reset_apb_write";
     edges = case_name == "reset_apb_edges" || held_write;
+    dp_edges = case_name == "reset_dp_edges";
+    stall = kind == RESET_MID_FRAME || kind == RESET_OVERLAP || kind == RESET_SEQUENCE
+        || case_name == "reset_apb_mid_frame" || case_name == "reset_both_edges";
+    held_beat = dp_edges || kind == RESET_OVERLAP || kind == RESET_SEQUENCE
+        || case_name == "reset_apb_mid_frame" || case_name == "reset_both_edges";
+    registers = kind != RESET_DATAPATH && kind != RESET_MID_FRAME;
+    both_low = kind == RESET_BOTH || kind == RESET_OVERLAP;
     pre = new;
     post = new;
     if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
@@ -1208,7 +1276,7 @@ module tb_top;
     require(pre.write_addr == post.write_addr && pre.write_data == post.write_data,
             "use the same configuration before and after the reset");
     require(count_tracks(pre_frames) != 0, "give tracks before the reset");
-    if (kind == RESET_DATAPATH || kind == RESET_MID_FRAME) begin
+    if (!registers) begin
       cut_loaded = load_counts(counts_path);
       cut_list_full = exact_list_full;
       cut_fit_drop = exact_fit_drop;
@@ -1222,7 +1290,7 @@ module tb_top;
 
     // Trigger in an open frame
     target = pre_frames.size() / 2;
-    if (kind == RESET_MID_FRAME) begin
+    if (stall) begin
       while (!verdict_done && cycle < traffic_end(pre, first_slot)
              && !(sb.frame_open && sb.next > target && sb.expected[sb.open_index].n_tracks() >= 2))
         @(negedge clk);
@@ -1242,10 +1310,26 @@ module tb_top;
       end
     end
 
+    // rst_n pulse ahead of presetn, with tready kept low, so that the abort
+    // trailer is still owed when presetn falls
+    if (kind == RESET_SEQUENCE) begin
+      first_low = cycle;
+      rst_n = 1'b0;
+      lane_flush = '{default: 1'b1};
+      note($sformatf("rst_n low from cycle %0d", first_low));
+      wait_until(first_low + RESET_SYNC_CYCLES);
+      drain_logs();
+      sb.datapath_reset(first_low, 1'b0);
+      wait_until(first_low + RESET_CYCLES);
+      rst_n = 1'b1;
+      wait_until(first_low + RESET_CYCLES + RESET_SYNC_CYCLES + 4);
+      if (!sb.abort_pending) error("bench: no abort trailer owed after the rst_n pulse");
+    end
+
     // Reset pulse
     low_edge = cycle;
-    if (kind == RESET_REGISTERS || kind == RESET_BOTH) presetn = 1'b0;
-    if (kind != RESET_REGISTERS) rst_n = 1'b0;
+    if (registers && kind != RESET_OVERLAP) presetn = 1'b0;
+    if (kind != RESET_REGISTERS && kind != RESET_SEQUENCE) rst_n = 1'b0;
     lane_flush = '{default: 1'b1};
     if (edges) begin
       // Register access whose setup phase is in the first cycle with presetn low
@@ -1261,12 +1345,24 @@ module tb_top;
       join_none
     end
     note($sformatf("%s low from cycle %0d", kind == RESET_BOTH ? "rst_n and presetn" :
-                   choose(kind == RESET_REGISTERS, "presetn", "rst_n"), low_edge));
+                   choose(registers && kind != RESET_OVERLAP, "presetn", "rst_n"), low_edge));
     wait_until(low_edge + RESET_SYNC_CYCLES);
+    if (kind == RESET_OVERLAP) begin
+      // presetn falls while rst_n is low and rises after it
+      presetn = 1'b0;
+      note($sformatf("presetn low from cycle %0d", cycle));
+      fork
+        begin
+          wait_until(low_edge + 2 * RESET_SYNC_CYCLES);
+          rst_n = 1'b1;
+          note($sformatf("rst_n high from cycle %0d", cycle));
+        end
+      join_none
+    end
     drain_logs();
-    sb.datapath_reset(low_edge, kind == RESET_BOTH);
+    sb.datapath_reset(low_edge, both_low);
     sb.start_phase(post_frames);
-    if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
+    if (registers) begin
       sb.register_reset();
       timer.enabled = 1'b0;
       forget_registers();
@@ -1277,9 +1373,46 @@ module tb_top;
     end
     exact_loaded = load_counts(post_counts_path);
     if (exact_case(case_name))
-      require(exact_loaded && (cut_loaded || kind == RESET_REGISTERS || kind == RESET_BOTH),
+      require(exact_loaded && (cut_loaded || registers),
               "come with the model's counts before and after the reset");
-    release_edge = low_edge + RESET_CYCLES;
+    release_edge = low_edge + RESET_CYCLES + (kind == RESET_OVERLAP ? RESET_SYNC_CYCLES : 0);
+    open_edge = release_edge + RESET_SYNC_CYCLES;
+
+    // Output sink: tready high again inside the reset, or only four cycles
+    // after the ports open, so that an abort trailer waits on the port
+    sink_free = release_edge;
+    if (dp_edges || kind == RESET_OVERLAP || case_name == "reset_both_edges")
+      sink_free = low_edge + RESET_SYNC_CYCLES + 1;
+    if (kind == RESET_SEQUENCE || case_name == "reset_apb_mid_frame") sink_free = open_edge + 4;
+    fork
+      begin
+        wait_until(sink_free);
+        sink_hold = 1'b0;
+      end
+    join_none
+
+    // A trailer beat outside any frame on the last lane, presented from inside
+    // the reset, which the lane must take exactly at E2 and discard
+    if (held_beat) begin
+      held.cycle = low_edge + RESET_SYNC_CYCLES;
+      held.data = {BEAT_TRAILER, 62'd0};
+      held.last = 1'b1;
+      lane_queue[N_LANE-1].push_back(held);
+      lane_watch = 1'b1;
+      lane_watch_from = low_edge + 1;
+    end
+
+    // Register transfers inside rst_n and a geometry read as it ends
+    if (dp_edges) begin
+      table_addr = 0;
+      foreach (shadow[a]) if (a >= REG_GEO && table_addr == 0) table_addr = a;
+      require(table_addr != 0, "write the geometry table");
+      table_done = table_addr == 0;
+      if (table_addr != 0)
+        fork
+          registers_in_datapath_reset(table_addr, release_edge);
+        join_none
+    end
 
     if (edges) begin
       // The access held through the reset, and a lone header on lane 0 in the
@@ -1293,21 +1426,20 @@ module tb_top;
       lane_watch_from = release_edge;
       wait_until(release_edge);
       presetn = 1'b1;
-      sink_hold = 1'b0;
       while (!table_done && !verdict_done) @(negedge clk);
       if (!held_write && table_data !== reg_info(REG_CHI2_CUT).reset_value)
         error($sformatf("CHI2_CUT read across presetn returns 0x%08h, expected 0x%08h", table_data,
                         reg_info(REG_CHI2_CUT).reset_value));
-      if (apb.done_cycle != release_edge + RESET_SYNC_CYCLES)
+      if (apb.done_cycle != open_edge)
         error($sformatf("APB access held through presetn completed in cycle %0d, expected %0d",
-                        apb.done_cycle, release_edge + RESET_SYNC_CYCLES));
+                        apb.done_cycle, open_edge));
       note($sformatf("CHI2_CUT %s held through presetn completed in cycle %0d",
                      choose(held_write, "write", "read"), apb.done_cycle));
-      wait_until(release_edge + RESET_SYNC_CYCLES + 1);
+      wait_until(open_edge + 1);
       drain_logs();
-      if (lane_watch || lane_watch_seen != release_edge + RESET_SYNC_CYCLES)
+      if (lane_watch || lane_watch_seen != open_edge)
         error($sformatf("lane beat after presetn rose accepted in cycle %0d, expected %0d",
-                        lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
+                        lane_watch ? 0 : lane_watch_seen, open_edge));
       lane_watch = 1'b0;
       note($sformatf("lone header after presetn accepted in cycle %0d", lane_watch_seen));
       if (held_write) begin
@@ -1319,19 +1451,26 @@ module tb_top;
       apply_config(pre, 1'b1);
       first_slot = cycle + CONFIG_GAP;
       post.schedule(first_slot);
-    end else if (kind == RESET_REGISTERS || kind == RESET_BOTH) begin
+    end else if (registers) begin
       // APB transfer whose setup phase is in the first cycle with presetn high
       wait_until(release_edge);
       presetn = 1'b1;
       rst_n = 1'b1;
-      sink_hold = 1'b0;
       apb.allow_wait = 1'b1;
       apb.read(REG_ID, data);
       apb.allow_wait = 1'b0;
       if (data !== ID_VALUE) error($sformatf("ID reads 0x%08h after presetn", data));
-      if (apb.done_cycle != release_edge + RESET_SYNC_CYCLES)
+      if (apb.done_cycle != open_edge)
         error($sformatf("APB transfer started as presetn rose completed in cycle %0d, expected %0d",
-                        apb.done_cycle, release_edge + RESET_SYNC_CYCLES));
+                        apb.done_cycle, open_edge));
+      if (held_beat) begin
+        drain_logs();
+        if (lane_watch || lane_watch_seen != open_edge)
+          error($sformatf("lane beat held through the reset accepted in cycle %0d, expected %0d",
+                          lane_watch ? 0 : lane_watch_seen, open_edge));
+        lane_watch = 1'b0;
+        note($sformatf("lane beat held through the reset accepted in cycle %0d", lane_watch_seen));
+      end
       check_register_reset();
       apply_config(pre, 1'b1);
       first_slot = cycle + CONFIG_GAP;
@@ -1339,19 +1478,21 @@ module tb_top;
     end else begin
       // Geometry read issued in the datapath reset, which waits for the table
       // port until the datapath is out of reset
-      table_addr = 0;
-      foreach (shadow[a]) if (a >= REG_GEO && table_addr == 0) table_addr = a;
-      require(table_addr != 0, "write the geometry table");
-      table_done = table_addr == 0;
-      if (table_addr != 0)
-        fork
-          begin
-            apb.allow_wait = 1'b1;
-            apb.read(table_addr, table_data);
-            apb.allow_wait = 1'b0;
-            table_done = 1'b1;
-          end
-        join_none
+      if (!dp_edges) begin
+        table_addr = 0;
+        foreach (shadow[a]) if (a >= REG_GEO && table_addr == 0) table_addr = a;
+        require(table_addr != 0, "write the geometry table");
+        table_done = table_addr == 0;
+        if (table_addr != 0)
+          fork
+            begin
+              apb.allow_wait = 1'b1;
+              apb.read(table_addr, table_data);
+              apb.allow_wait = 1'b0;
+              table_done = 1'b1;
+            end
+          join_none
+      end
 
       // Lane beats on the port from the first cycle with rst_n high
       offset = EVENT_PERIOD;
@@ -1366,16 +1507,17 @@ module tb_top;
       first_slot = release_edge - offset;
       wait_until(release_edge - 1);
       post.schedule(first_slot);
-      lane_watch = 1'b1;
-      lane_watch_from = release_edge;
+      if (!held_beat) begin
+        lane_watch = 1'b1;
+        lane_watch_from = release_edge;
+      end
       wait_until(release_edge);
       rst_n = 1'b1;
-      sink_hold = 1'b0;
-      wait_until(release_edge + RESET_SYNC_CYCLES + 1);
+      wait_until(open_edge + 1);
       drain_logs();
-      if (lane_watch || lane_watch_seen != release_edge + RESET_SYNC_CYCLES)
+      if (lane_watch || lane_watch_seen != open_edge)
         error($sformatf("first lane beat after rst_n rose accepted in cycle %0d, expected %0d",
-                        lane_watch ? 0 : lane_watch_seen, release_edge + RESET_SYNC_CYCLES));
+                        lane_watch ? 0 : lane_watch_seen, open_edge));
       lane_watch = 1'b0;
 
       while (!table_done && !verdict_done) @(negedge clk);
@@ -1383,9 +1525,16 @@ module tb_top;
         if (table_data !== shadow[table_addr])
           error($sformatf("%s reads 0x%08h across the datapath reset, expected 0x%08h",
                           reg_info(table_addr).name, table_data, shadow[table_addr]));
-        if (apb.done_cycle <= release_edge + RESET_SYNC_CYCLES)
+        if (dp_edges) begin
+          note($sformatf("geometry read set up as rst_n rose completed in cycle %0d",
+                         apb.done_cycle));
+          // It waits for the datapath, then at most one slot for its bank
+          if (apb.done_cycle < open_edge || apb.done_cycle > open_edge + EVENT_PERIOD)
+            error($sformatf("geometry read set up as rst_n rose ended in cycle %0d, not %0d to %0d",
+                            apb.done_cycle, open_edge, open_edge + EVENT_PERIOD));
+        end else if (apb.done_cycle <= open_edge)
           error($sformatf("geometry read in the datapath reset completed in cycle %0d, before %0d",
-                          apb.done_cycle, release_edge + RESET_SYNC_CYCLES + 1));
+                          apb.done_cycle, open_edge + 1));
       end
     end
 
@@ -1394,6 +1543,14 @@ module tb_top;
     apply_exact_counts();
     check_outcome();
     end_checks();
+
+    // Abort trailers: one for a frame that the reset cut, none when both
+    // inputs were low together
+    if (stall) begin
+      aborts_due = both_low ? 0 : 1;
+      if (sb.aborts != aborts_due)
+        error($sformatf("%0d abort trailers after the reset, expected %0d", sb.aborts, aborts_due));
+    end
   endtask
 
   // REGISTER CASE
@@ -1680,7 +1837,11 @@ module tb_top;
         "fit_load_phases",
         "next_event_fits",
         "list_full",
-        "kf_sat_phi_edge"
+        "kf_sat_phi_edge",
+        "kf_sat_cot_edge",
+        "lane_second_header",
+        "lane_reserved_bits",
+        "slot_unlock"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -1700,6 +1861,7 @@ module tb_top;
       return;
     end
     if (case_name == "apb_back_to_back") apb.gap_cycles = 0;
+    if (case_name == "lane_reserved_bits") apb.vary_prot = 1'b1;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
     base = without_hex(stim_path);
     if (!$value$plusargs("exp=%s", exp_path)) exp_path = {base, ".exp"};
@@ -1713,7 +1875,9 @@ module tb_top;
         && case_name != "reset_dp"
         && case_name != "reset_mid_frame" && case_name != "reset_apb"
         && case_name != "reset_apb_edges" && case_name != "reset_apb_write"
-        && case_name != "reset_both") begin
+        && case_name != "reset_both" && case_name != "reset_dp_edges"
+        && case_name != "reset_apb_mid_frame" && case_name != "reset_both_edges"
+        && case_name != "reset_overlap" && case_name != "reset_dp_then_apb") begin
       error($sformatf("unknown case %s", case_name));
       return;
     end
@@ -1733,6 +1897,11 @@ module tb_top;
     else if (case_name == "reset_apb_edges") run_reset(RESET_REGISTERS);
     else if (case_name == "reset_apb_write") run_reset(RESET_REGISTERS);
     else if (case_name == "reset_both") run_reset(RESET_BOTH);
+    else if (case_name == "reset_dp_edges") run_reset(RESET_MID_FRAME);
+    else if (case_name == "reset_apb_mid_frame") run_reset(RESET_REGISTERS);
+    else if (case_name == "reset_both_edges") run_reset(RESET_BOTH);
+    else if (case_name == "reset_overlap") run_reset(RESET_OVERLAP);
+    else if (case_name == "reset_dp_then_apb") run_reset(RESET_SEQUENCE);
     else run_stim_case();
   endtask
 
