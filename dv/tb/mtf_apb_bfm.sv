@@ -23,6 +23,7 @@ module mtf_apb_bfm (
   int waited;  // wait cycles of the last transfer
   bit allow_wait;  // set while a transfer may meet a reset
   int unsigned gap_cycles;  // idle cycles between back-to-back transfers
+  bit vary_prot;  // pprot from the address instead of 0
 
   task automatic idle();
     psel = 1'b0;
@@ -34,6 +35,7 @@ module mtf_apb_bfm (
     pprot = '0;
     allow_wait = 1'b0;
     gap_cycles = 0;
+    vary_prot = 1'b0;
     done_cycle = 0;
   endtask
 
@@ -59,7 +61,7 @@ module mtf_apb_bfm (
     paddr = addr[APB_ADDR_W-1:0];
     pwdata = write ? wdata : '0;
     pstrb = write ? strobe : 4'h0;
-    pprot = '0;
+    pprot = vary_prot ? 3'(addr >> 2) ^ 3'b101 : '0;
     @(negedge clk);
     penable = 1'b1;
     waited = 0;

@@ -774,11 +774,14 @@ package tb_pkg;
         windows.push_back(window);
       end
       window = windows[$];
-      if (!window.seen[lane]) begin
-        window.seen[lane] = 1'b1;
-        window.event_id[lane] = beat[HDR_EVENT_LSB+:EVENT_ID_W];
-        window.bunch_id[lane] = beat[HDR_BUNCH_LSB+:BUNCH_ID_W];
+      // A lane joins a window with its first header only
+      if (window.seen[lane]) begin
+        late[lane]++;
+        return;
       end
+      window.seen[lane] = 1'b1;
+      window.event_id[lane] = beat[HDR_EVENT_LSB+:EVENT_ID_W];
+      window.bunch_id[lane] = beat[HDR_BUNCH_LSB+:BUNCH_ID_W];
       last_window = int'(k);
       open_window[lane] = windows.size() - 1;
     endfunction
