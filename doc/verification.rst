@@ -228,6 +228,48 @@ alone, preceded by the abort trailer when a frame was open.
   ``presetn`` alone. The frame state of the output port is reset as well, so
   no abort trailer may follow.
 
+Five more cases hold ``tready`` low from 3 cycles before the reset, so that
+the reset surely cuts a frame with tracks, and check the first cycle after
+each reset at every port:
+
+- ``reset_dp_edges`` (``rst_n`` alone) reads and writes ``CHI2_CUT`` inside
+  the reset, back to back, and both must complete without a wait state,
+  because the register file is not in reset. The next transfer, a geometry
+  read, has its setup phase in the first cycle with ``rst_n`` high and may
+  complete no earlier than ``E2``. ``tready`` is high again inside the
+  reset, so ``m_axis_tvalid`` must stay low while the output could take a
+  beat.
+- ``reset_apb_mid_frame`` (``presetn`` alone) must send the abort trailer,
+  because ``presetn`` resets the datapath too. ``tready`` stays low until 4
+  cycles after ``E2``, so the trailer waits on the port and the stream rules
+  apply to it.
+- ``reset_both_edges`` lowers both inputs while the frame is held. No abort
+  trailer may follow.
+- ``reset_overlap`` lowers ``rst_n``, then ``presetn`` 2 cycles later, and
+  raises ``rst_n`` 2 cycles later again, while ``presetn`` stays low for 6
+  cycles. Both inputs are low at two edges, so no abort trailer may follow,
+  and the lanes and ``pready`` open only at the ``E2`` of ``presetn``.
+- ``reset_dp_then_apb`` sends an ``rst_n`` pulse and, 6 cycles after its
+  ``E2``, a ``presetn`` pulse, with ``tready`` low throughout. The open-frame
+  state is cleared only by a trailer transfer or by both inputs low together,
+  so the abort trailer owed after ``rst_n`` must still be the first beat after
+  ``presetn``.
+
+In every case but ``reset_dp_edges`` an APB read of ``ID`` has its setup
+phase in the first cycle with ``presetn`` high and must complete at ``E2``.
+In all five a trailer beat outside any frame is presented on lane 11 from the
+third cycle of the reset, and it must be taken at ``E2`` exactly and
+discarded. The cases with ``tready`` low check that exactly one abort trailer
+was sent after the reset, or none when both inputs were low together.
+
+The interface specification does not say in which cycle after a reset input
+falls the ports close (the synchronizers may assert reset at once or two
+edges later), how many cycles after ``E2`` the abort trailer is presented, or
+how much of the counting of an event cut in flight was done. The bench
+therefore allows either closing edge, takes the abort trailer whenever it
+comes before the next header, and keeps the counts of a cut event as a range
+(see `Test plan`_).
+
 Register unit bench
 ~~~~~~~~~~~~~~~~~~~
 
@@ -411,9 +453,12 @@ run sees. The reset cases need a second file for the events after the reset
 (``X_post.cnt``):
 
 - A reset of ``presetn`` (``reset_apb``, ``reset_apb_edges``,
-  ``reset_apb_write``, ``reset_both``) clears the counters and ``STATUS``, so
-  only the events after it are counted, and the check is exact.
-- A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``) keeps them,
+  ``reset_apb_write``, ``reset_apb_mid_frame``, ``reset_both``,
+  ``reset_both_edges``, ``reset_overlap``, ``reset_dp_then_apb``) clears the
+  counters and ``STATUS``, so only the events after it are counted, and the
+  check is exact.
+- A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
+  ``reset_dp_edges``) keeps them,
   and the model cannot say how much of an event cut in flight was counted.
   Such an event has done only part of its work, so the count of the first
   stimulus lies between the header bound when the reset came and the model's
@@ -423,12 +468,13 @@ run sees. The reset cases need a second file for the events after the reset
 
 In the cases built on ``model/toysim.py`` the model's counts are 0, apart
 from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full`` and
-``kf_sat_phi_edge``. So the bounds of the two ``rst_n`` cases close at 0, and
+``kf_sat_phi_edge``, and ``KF_SAT`` in ``kf_sat_phi_edge`` and
+``kf_sat_cot_edge``. So the bounds of the three ``rst_n`` cases close at 0, and
 these cases mostly check that no count and no ``KF_SAT`` appears without a
 cause.
 
-``list_full`` and ``kf_sat_phi_edge`` reach the two counts on the toy
-detector's own modules and configuration, with muons that
+``list_full``, ``kf_sat_phi_edge`` and ``kf_sat_cot_edge`` reach the two
+counts on the toy detector's own modules and configuration, with muons that
 ``model/toysim.py`` carries through its layers and 100 noise stubs per
 event. Their case scripts build the events with the toy detector's
 functions and stop unless the model shows the count in every event:
@@ -443,6 +489,28 @@ functions and stop unless the model shows the count in every event:
   with six layers, and its fitted ``PHI0`` saturates at the limit of its
   18-bit field. Ownership removes that track, so only ``STATUS.KF_SAT``
   shows it.
+- ``kf_sat_cot_edge`` sends a steep track with ``|cot(theta)|`` from 1.995
+  to 2.02 and ``|z0|`` from 314 to 321 mm, z0 of the opposite sign, with the
+  sign alternating from event to event. Its stubs on layers 0 to 2 lie on the
+  helix, on the outer module of layer 0 and the inner modules of layers 1 and
+  2, and its stubs on layers 3 to 5 lie at the helix's phi on the last segment
+  of the barrel, which the helix has left. The seed takes ``R_NOM``, so it
+  sees the two seed stubs 4 mm further apart than they are and passes
+  ``COT_WIN`` (8192, that is 2.0) and ``Z0_WIN``. The fit takes the true radii
+  and sends the track with ``COT`` held at the limit of its 14-bit field and
+  ``SAT`` set. The event also holds a muon and 100 noise stubs.
+
+A sent track cannot saturate any other field with this configuration:
+
+- A saturated ``PHI0`` lies 32 bins from the sector centre, outside the
+  owned 30 bins.
+- The stubs of one Hough cell lie within one bin of phi0 at ``r = 0`` plus
+  the column's spread ``k r``, and the collection margin adds 1/8 bin on each
+  side. A line through such stubs from 230 to 1,080 mm leaves the column's
+  q/pT by about 3 columns at most, while the ``QPT`` field reaches 16 columns
+  past the edge of the array.
+- A fitted ``Z0`` stays within about 20 mm of a seed that ``Z0_WIN`` holds to
+  300 mm, and the field reaches 512 mm.
 
 The model schedules the fit jobs cycle by cycle (``model/mtf_calendar.py``).
 The jobs of candidate rank ``k`` arrive at ``S_F + T_JEV + 1 + k``, take the
@@ -718,6 +786,54 @@ vector generator on 20 runs of 20 overlapping events each.
        saturates ``PHI0`` and is not sent, and a muon in the owned range, on
        the toy detector: ``STATUS.KF_SAT`` set, header ``SAT`` clear
      - Passes in ``make top/kf_sat_phi_edge``
+   * - ``kf_sat_cot_edge``
+     - 20 events of a steep track at cot(theta) 2 whose fitted ``COT``
+       saturates and is sent, a muon and 100 noise stubs, on the toy detector
+       with its own configuration: track ``SAT``, header ``SAT`` in every
+       event and ``STATUS.KF_SAT``
+     - STATUS_kf_sat_cot_edge
+   * - ``reset_dp_edges``
+     - ``rst_n`` alone while a frame is held: register read and write without
+       wait states inside the reset, a geometry read from the first cycle
+       after it, a lane beat held through it and taken at ``E2``, ``tready``
+       high inside the reset, one abort trailer
+     - STATUS_reset_dp_edges
+   * - ``reset_apb_mid_frame``
+     - ``presetn`` alone while a frame is held: one abort trailer, waiting on
+       the port until ``tready`` rises, ``ID`` read and lane beat at ``E2``
+     - STATUS_reset_apb_mid_frame
+   * - ``reset_both_edges``
+     - Both inputs together while a frame is held: no abort trailer, ``ID``
+       read and lane beat at ``E2``
+     - STATUS_reset_both_edges
+   * - ``reset_overlap``
+     - ``presetn`` low inside an ``rst_n`` pulse and high after it while a
+       frame is held: no abort trailer, ports open at the ``E2`` of
+       ``presetn``
+     - STATUS_reset_overlap
+   * - ``reset_dp_then_apb``
+     - An ``rst_n`` pulse and then a ``presetn`` pulse with ``tready`` low
+       throughout: the abort trailer owed after ``rst_n`` is the first beat
+       after ``presetn``
+     - STATUS_reset_dp_then_apb
+   * - ``lane_second_header``
+     - A frame's header sent again before its trailer, 1, 3, 5, 8 and 9
+       cycles after the first: the first frame ``TRUNCATED``, the second a
+       late frame in ``LATE_FRAME_CNT``, whether or not it lies in the window
+       that the lane has joined
+     - STATUS_lane_second_header
+   * - ``lane_reserved_bits``
+     - Random bits in every zero field of every lane beat, with the CRCs taken
+       over them, and APB transfers with ``pprot`` other than 0: the same
+       output as the clean stimulus in the model
+     - STATUS_lane_reserved_bits
+   * - ``slot_unlock``
+     - Headers 20 cycles into the slot after four empty slots relock the
+       timer. On the new grid, headers 18 cycles after the centre of their
+       window, the third empty one, are late on every lane and release
+       nothing, and the next event after the fourth empty window relocks the
+       timer again
+     - STATUS_slot_unlock
 
 Coverage
 --------

@@ -55,6 +55,15 @@ TOP_CASES += fit_load_phases
 TOP_CASES += next_event_fits
 TOP_CASES += list_full
 TOP_CASES += kf_sat_phi_edge
+TOP_CASES += kf_sat_cot_edge
+TOP_CASES += reset_dp_edges
+TOP_CASES += reset_apb_mid_frame
+TOP_CASES += reset_both_edges
+TOP_CASES += reset_overlap
+TOP_CASES += reset_dp_then_apb
+TOP_CASES += lane_second_header
+TOP_CASES += lane_reserved_bits
+TOP_CASES += slot_unlock
 
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
