@@ -791,49 +791,49 @@ vector generator on 20 runs of 20 overlapping events each.
        saturates and is sent, a muon and 100 noise stubs, on the toy detector
        with its own configuration: track ``SAT``, header ``SAT`` in every
        event and ``STATUS.KF_SAT``
-     - STATUS_kf_sat_cot_edge
+     - Passes in ``make top/kf_sat_cot_edge``
    * - ``reset_dp_edges``
      - ``rst_n`` alone while a frame is held: register read and write without
        wait states inside the reset, a geometry read from the first cycle
        after it, a lane beat held through it and taken at ``E2``, ``tready``
        high inside the reset, one abort trailer
-     - STATUS_reset_dp_edges
+     - Passes in ``make top/reset_dp_edges``
    * - ``reset_apb_mid_frame``
      - ``presetn`` alone while a frame is held: one abort trailer, waiting on
        the port until ``tready`` rises, ``ID`` read and lane beat at ``E2``
-     - STATUS_reset_apb_mid_frame
+     - Passes in ``make top/reset_apb_mid_frame``
    * - ``reset_both_edges``
      - Both inputs together while a frame is held: no abort trailer, ``ID``
        read and lane beat at ``E2``
-     - STATUS_reset_both_edges
+     - Passes in ``make top/reset_both_edges``
    * - ``reset_overlap``
      - ``presetn`` low inside an ``rst_n`` pulse and high after it while a
        frame is held: no abort trailer, ports open at the ``E2`` of
        ``presetn``
-     - STATUS_reset_overlap
+     - Passes in ``make top/reset_overlap``
    * - ``reset_dp_then_apb``
      - An ``rst_n`` pulse and then a ``presetn`` pulse with ``tready`` low
        throughout: the abort trailer owed after ``rst_n`` is the first beat
        after ``presetn``
-     - STATUS_reset_dp_then_apb
+     - Passes in ``make top/reset_dp_then_apb``
    * - ``lane_second_header``
      - A frame's header sent again before its trailer, 1, 3, 5, 8 and 9
        cycles after the first: the first frame ``TRUNCATED``, the second a
        late frame in ``LATE_FRAME_CNT``, whether or not it lies in the window
        that the lane has joined
-     - STATUS_lane_second_header
+     - Passes in ``make top/lane_second_header``
    * - ``lane_reserved_bits``
      - Random bits in every zero field of every lane beat, with the CRCs taken
        over them, and APB transfers with ``pprot`` other than 0: the same
        output as the clean stimulus in the model
-     - STATUS_lane_reserved_bits
+     - Passes in ``make top/lane_reserved_bits``
    * - ``slot_unlock``
      - Headers 20 cycles into the slot after four empty slots relock the
        timer. On the new grid, headers 18 cycles after the centre of their
        window, the third empty one, are late on every lane and release
        nothing, and the next event after the fourth empty window relocks the
        timer again
-     - STATUS_slot_unlock
+     - Passes in ``make top/slot_unlock``
 
 Coverage
 --------
