@@ -249,7 +249,7 @@ each reset at every port:
   raises ``rst_n`` 2 cycles later again, while ``presetn`` stays low for 6
   cycles. Both inputs are low at two edges, so no abort trailer may follow,
   and the lanes and ``pready`` open only at the ``E2`` of ``presetn``.
-- ``reset_dp_then_apb`` sends an ``rst_n`` pulse and, 6 cycles after its
+- ``reset_dp_then_apb`` sends an ``rst_n`` pulse and, 4 cycles after its
   ``E2``, a ``presetn`` pulse, with ``tready`` low throughout. The open-frame
   state is cleared only by a trailer transfer or by both inputs low together,
   so the abort trailer owed after ``rst_n`` must still be the first beat after
@@ -268,7 +268,8 @@ edges later), how many cycles after ``E2`` the abort trailer is presented, or
 how much of the counting of an event cut in flight was done. The bench
 therefore allows either closing edge, takes the abort trailer whenever it
 comes before the next header, and keeps the counts of a cut event as a range
-(see `Test plan`_).
+(see `Test plan`_). In the runs of these cases the abort trailer was presented
+in the cycle after ``E2``.
 
 Register unit bench
 ~~~~~~~~~~~~~~~~~~~
