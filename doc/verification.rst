@@ -161,7 +161,8 @@ Checks
 - The bench's own slot timer takes the accepted headers, locks on the first
   one, opens the windows of plus and minus 8 cycles, unlocks after 4 empty
   slots, on ``CTRL.RELOCK`` or when ``CTRL.EN`` is cleared, relocks no
-  earlier than ``S + 37`` of the last event, and counts late frames. Its reference IDs and
+  earlier than ``S + 37`` of the last event, and counts late frames, among
+  them a lane's further header in a window it has joined. Its reference IDs and
   its number of released events must agree with the model. Each header must
   be presented in cycle ``S + D_OUT``, or in the cycle after the previous
   trailer if that frame ended later.
