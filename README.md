@@ -338,11 +338,18 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - In `reset_dp` and `reset_mid_frame` the events cut by the reset are only
   bounded, by their header flags and the model's count of the whole first
   stimulus.
-- `kf_saturation` reaches the saturation of the r-z state with a legal but
-  unphysical geometry (stub radii away from `R_NOM`), and `kf_sat_phi_edge`
-  saturates `PHI0` of a track that ownership then removes. No case sends a
-  saturated track from the real geometry. The left shifts of the r-phi gain
+- Of the four track fields, only `COT` saturates in a sent track with the
+  default geometry (`kf_sat_cot_edge`, whose outer stubs lie on the barrel
+  at the track's phi rather than on one helix). A saturated `PHI0` lies
+  outside the owned bins, so that track is never sent (`kf_sat_phi_edge`),
+  a fit leaves its Hough column by about 3 columns while `QPT` reaches 16
+  columns past the array, and a fitted `Z0` stays within about 20 mm of a
+  seed that `Z0_WIN` holds to 300 mm. The left shifts of the r-phi gain
   are reached only in `unit/kf`.
+- The bench requires `LANE_ERR_CNT` and `STUB_DROP_CNT` of events released
+  before an `rst_n` reset, and `DROPPED` = 0 in the first header after a
+  reset, which the specification does not state. No reset case has lane
+  errors, stub drops or dropped events, so neither rule is exercised.
 - The model reads `CTRL.EN` only from the configuration written before the
   first event, so `en_traffic` and `en_stub_window` get their expected output
   from the model run on the stimulus cut as the rule says.
