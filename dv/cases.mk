@@ -61,7 +61,7 @@ SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
 
 CASE_DIR := build/tb/cases
-CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
+CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh
 
 # Cases of 1,000 events run longer than the default limit.
 top/full_rate top/cand_cap top/fit_full_load: RUN_TIMEOUT := 1800

@@ -3,12 +3,4 @@
 # own with the same configuration.
 set -euo pipefail
 dir=$1
-python3 model/toysim.py --events 20 --seed 43 --muons 10 --noise 100 --out "$dir/stim.hex"
-python3 model/toysim.py --events 10 --seed 44 --muons 10 --noise 100 --out "$dir/after.hex"
-{
-  grep '^C' "$dir/stim.hex"
-  grep -v '^C' "$dir/after.hex"
-} > "$dir/stim_post.hex"
-python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
-python3 model/mtf_model.py "$dir/stim_post.hex" --out "$dir/stim_post.exp"
-python3 model/case_stim.py counts --stim "$dir/stim_post.hex" > "$dir/stim_post.cnt"
+bash dv/tests/reset_stim.sh "$dir" 43 44
