@@ -28,6 +28,8 @@ module mtf_track_sel_chk (
     input logic issue,
     input logic [1:0] wr_valid,
     input logic [1:0] k_valid,
+    input logic [3:0] k_tag0,
+    input logic [3:0] k_tag1,
     input logic cmp_done,
     input logic [5:0] done_count,
     input logic [5:0] ev_nfit
@@ -59,11 +61,15 @@ module mtf_track_sel_chk (
   a_sendq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (sendq_wr ^ sendq_rd) != 3'b100);
 
-  // Every fit belongs to the event being collected, which ends by its count
+  // Every fit belongs to the event being collected, which ends by its count.
+  // A fit of another event while one is collected is left to
+  // a_no_handoff_write, so that each fault fails one assertion.
   a_no_stray0 :
-  assert property (@(posedge clk) disable iff (!rst_n) k_valid[0] |-> wr_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    k_valid[0] && !(ev_valid && k_tag0 != ev_tag) |-> wr_valid[0]);
   a_no_stray1 :
-  assert property (@(posedge clk) disable iff (!rst_n) k_valid[1] |-> wr_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    k_valid[1] && !(ev_valid && k_tag1 != ev_tag) |-> wr_valid[1]);
   a_complete_by_count :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_done |-> done_count == ev_nfit);
 
@@ -148,6 +154,8 @@ bind mtf_track_sel mtf_track_sel_chk u_mtf_track_sel_chk (
     .issue          (issue),
     .wr_valid       (wr_valid),
     .k_valid        (u_cmp.k_valid_reg),
+    .k_tag0         (u_cmp.k_tag_reg[0]),
+    .k_tag1         (u_cmp.k_tag_reg[1]),
     .cmp_done       (cmp_done),
     .done_count     (cmp_done_count),
     .ev_nfit        (evq_nfit_reg[col])
