@@ -89,6 +89,12 @@ lint-none:
 # built with -DMTF_SMALL once into build/top_small/ and runs each case as
 # "top_small/<case>" on the stimulus that dv/tests/cases/<case>.sh writes,
 # which runs the model with MTF_SMALL=1.
+# A bench run that breaks an interface rule on purpose is listed in
+# "UNIT_FIRES_TESTS += <name>", with the bench in UNIT_BENCH.<name>, its
+# plusargs in UNIT_ARGS.<name> and the assertion in UNIT_FIRES.<name>. It
+# passes when that assertion fails exactly once, at the time the bench gives
+# in a line "EXPECT <assertion> at [<time>]", no other error is reported and
+# the bench prints a line starting with END. Its coverage is not merged.
 # Benches run from the repository root, start with random flop values and end
 # by printing a line that starts with PASS or FAIL. Every bench is built with
 # coverage (see COVERAGE), so each run leaves build/cov/<check>.dat.
@@ -98,6 +104,12 @@ UNIT_TESTS += ht
 UNIT_TESTS += regs
 UNIT_TESTS += kf_small
 UNIT_TOP.kf_small := tb_kf
+UNIT_TESTS += track_sel
+UNIT_FIRES_TESTS :=
+UNIT_FIRES_TESTS += track_sel_handoff
+UNIT_BENCH.track_sel_handoff := track_sel
+UNIT_ARGS.track_sel_handoff := +break_handoff
+UNIT_FIRES.track_sel_handoff := a_no_handoff_write
 
 TOP_CASES :=
 SMALL_CASES :=
@@ -125,7 +137,8 @@ case_stim = $(if $(and $(STIM),$(filter $(1),$(CASE))),$(STIM),$(STIM.$(1)))
 ifdef CASE
 test: top/$(CASE)
 else
-test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS)) $(TOP_CHECKS) $(SMALL_CHECKS)
+test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS) $(UNIT_FIRES_TESTS)) $(TOP_CHECKS) \
+  $(SMALL_CHECKS)
 endif
 
 model/%:
@@ -142,13 +155,51 @@ model/%:
 model-none:
 	@echo "FAIL model (no model/tests/test_*.py)"; exit 1
 
-unit/%:
-	@dir=build/unit/$*; mkdir -p $$dir $(COV_DIR)/unit; rm -f $(COV_DIR)/$@.dat; \
-	if [ ! -f dv/unit/$*/$*.f ]; then echo "FAIL unit/$* (dv/unit/$*/$*.f missing)"; exit 1; fi; \
-	if ! $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module $(or $(UNIT_TOP.$*),tb_$*) -o Vtb_$* \
-	  -f dv/unit/$*/$*.f > $$dir/build.log 2>&1; then \
-	  echo "FAIL unit/$* (build, see $$dir/build.log)"; grep -m 5 -E '^%' $$dir/build.log | sed 's/^/  /'; exit 1; fi; \
-	$(call run_bench,unit/$*,$$dir/run.log,$$dir/obj/Vtb_$* $(SIM_ARGS))
+# A bench builds once per make run, also when several checks use it.
+unit-build/%:
+	@dir=build/unit/$*; mkdir -p $$dir $(COV_DIR)/unit; rm -f $$dir/build.ok; \
+	if [ ! -f dv/unit/$*/$*.f ]; then echo "%Error: dv/unit/$*/$*.f missing" > $$dir/build.log; \
+	elif $(VERILATOR) $(SIM_FLAGS) -Idv/unit/$* -Mdir $$dir/obj --top-module $(or $(UNIT_TOP.$*),tb_$*) \
+	  -o Vtb_$* -f dv/unit/$*/$*.f > $$dir/build.log 2>&1; then touch $$dir/build.ok; fi
+
+# $(call unit_built,check,bench)
+define unit_built
+if [ ! -f build/unit/$(2)/build.ok ]; then echo "FAIL $(1) (build, see build/unit/$(2)/build.log)"; \
+  grep -m 5 -E '^%' build/unit/$(2)/build.log | sed 's/^/  /'; exit 1; fi
+endef
+
+unit/%: unit-build/%
+	@rm -f $(COV_DIR)/$@.dat; $(call unit_built,unit/$*,$*); \
+	$(call run_bench,unit/$*,build/unit/$*/run.log,build/unit/$*/obj/Vtb_$* $(SIM_ARGS))
+
+# $(call run_fires,check,log,command,assertion)
+define run_fires
+rc=0; timeout $(RUN_TIMEOUT) $(3) +verilator+error+limit+100 > $(2) 2>&1 || rc=$$?; \
+failed='%Error: .*Assertion failed in [^ ]*\.$(4):'; \
+fired=$$(grep -c -E "$$failed" $(2)); \
+others=$$(grep -E '^(FAIL|ERROR)|%(Error|Fatal)' $(2) | grep -c -v -E "$$failed"); \
+at=$$(sed -n 's/^\[\([0-9]*\)\] %Error: .*Assertion failed in [^ ]*\.$(4):.*/\1/p' $(2)); \
+expect=$$(sed -n 's/^EXPECT $(4) at \[\([0-9]*\)\]$$/\1/p' $(2)); \
+if [ $$rc -eq 124 ]; then why="timeout after $(RUN_TIMEOUT) s"; \
+elif [ $$rc -ne 0 ]; then why="exit $$rc"; \
+elif [ $$fired -ne 1 ]; then why="$(4) failed $$fired times, expected once"; \
+elif [ $$others -ne 0 ]; then why="$$others other errors"; \
+elif [ -z "$$expect" ] || [ "$$at" != "$$expect" ]; then why="$(4) failed at [$$at], expected at [$$expect]"; \
+elif ! grep -q '^END' $(2); then why="no end line"; \
+else echo "PASS $(1)"; exit 0; fi; \
+if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then \
+  echo "KNOWN-FAIL $(1) ($$why, see $(2); listed in README.md)"; exit 0; fi; \
+echo "FAIL $(1) ($$why, see $(2))"; \
+grep -m 5 -E '^(FAIL|ERROR)|%(Error|Fatal)' $(2) | sed 's/^/  /'; exit 1
+endef
+
+define unit_fires
+unit/$(1): unit-build/$(UNIT_BENCH.$(1))
+	@$$(call unit_built,unit/$(1),$(UNIT_BENCH.$(1))); \
+	$$(call run_fires,unit/$(1),build/unit/$(UNIT_BENCH.$(1))/$(1).log, \
+	  build/unit/$(UNIT_BENCH.$(1))/obj/Vtb_$(UNIT_BENCH.$(1)) $$(SIM_ARGS) $(UNIT_ARGS.$(1)),$(UNIT_FIRES.$(1)))
+endef
+$(foreach check,$(UNIT_FIRES_TESTS),$(eval $(call unit_fires,$(check))))
 
 top-build:
 	@mkdir -p build/top $(COV_DIR)/top; rm -f build/top/build.ok; \
