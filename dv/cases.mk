@@ -79,6 +79,9 @@ $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 	else echo "FAIL top/$* (stimulus generation, see $(@D)/gen.log)"; \
 	  tail -n 3 $(@D)/gen.log | sed 's/^/  /'; exit 1; fi
 
+# apb_back_to_back runs the script of apb_regs
+$(CASE_DIR)/apb_back_to_back/gen.ok: dv/tests/cases/apb_regs.sh
+
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that
 # stimulus, writes build/mu_tracks.out and scores it with model/compare.py.

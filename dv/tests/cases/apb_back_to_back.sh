@@ -1,11 +1,5 @@
 #!/usr/bin/env bash
-# Events from slot 6 on move 3 slots later, which leaves a gap for
-# CTRL.RELOCK that keeps the timer's phase.
+# The stimulus of apb_regs, on which the bench runs its register transfers
+# back to back.
 set -euo pipefail
-dir=$1
-python3 model/toysim.py --events 12 --seed 20 --muons 3 --noise 100 --lane-error crc:2:3 \
-  --lane-error late:9:8 --foreign --out "$dir/no_gap.hex"
-awk '($1 == "E" || $1 == "T" || $1 == "U") && $2 >= 6 { $2 += 3 } { print }' \
-  "$dir/no_gap.hex" > "$dir/stim.hex"
-python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
-python3 model/case_stim.py counts --stim "$dir/stim.hex" > "$dir/stim.cnt"
+bash dv/tests/cases/apb_regs.sh "$1"
