@@ -16,10 +16,10 @@ module tb_track_sel;
   // DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [N_COMB-1:0] s_res_valid;
+  logic [N_COMB-1:0] s_res_valid = '0;
   logic [N_COMB*RES_W-1:0] s_res_data;
   logic [N_COMB*TAG_W-1:0] s_res_tag;
-  logic s_kev_valid;
+  logic s_kev_valid = 1'b0;
   logic [TAG_W-1:0] s_kev_tag;
   logic [EVF_W-1:0] s_kev_flags;
   logic [NFIT_W-1:0] s_kev_nfit;
@@ -29,9 +29,9 @@ module tb_track_sel;
   logic [EVF_W-1:0] m_sel_flags;
   logic m_sel_track_ovf;
   logic m_sel_sat;
-  logic [NCAND_W-1:0] trk_rd_index;
+  logic [NCAND_W-1:0] trk_rd_index = '0;
   logic [RES_W-1:0] trk_rd_data;
-  logic trk_release;
+  logic trk_release = 1'b0;
 
   mtf_track_sel dut (
       .clk            (clk),
@@ -57,12 +57,12 @@ module tb_track_sel;
 
   always #5 clk = ~clk;
 
-  int cycle;  // rising edges since reset
-  int error_count;
+  int cycle = 0;  // rising edges since reset
+  int error_count = 0;
+  int results_seen = 0;
 
   function automatic void error(string message);
-    error_count++;
-    if (error_count <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    if (++error_count <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
   // FIT FIELDS
@@ -119,9 +119,10 @@ module tb_track_sel;
     bit ovf;
     bit sat;
     int cut;  // fits stopped by each rule
-    int duplicate;
+    int duplicate_key[3];  // by layers, chi-square, fit ID
     int owner;
     int qpt_tie;  // sent tracks of equal |QPT|
+    int sat_unsent;  // kept past the first N_TRACK with SAT set
   } event_t;
 
   function automatic event_t select(event_t ev);
@@ -133,12 +134,16 @@ module tb_track_sel;
         continue;
       end
       foreach (ev.fits[j])
-        if (j != i && chi2_sum(ev.fits[j]) <= CHI2_CUT &&
+        if (!beaten && j != i && chi2_sum(ev.fits[j]) <= CHI2_CUT &&
             shared_stubs(ev.fits[i], ev.fits[j]) >= DUP_SHARED &&
-            ranks_above(ev.fits[j], ev.fits[i]))
+            ranks_above(ev.fits[j], ev.fits[i])) begin
           beaten = 1'b1;
-      if (beaten) ev.duplicate++;
-      else if (phi0(ev.fits[i]) < -OWNED_HI || phi0(ev.fits[i]) >= OWNED_HI) ev.owner++;
+          if (layers(ev.fits[j]) != layers(ev.fits[i])) ev.duplicate_key[0]++;
+          else if (chi2_sum(ev.fits[j]) != chi2_sum(ev.fits[i])) ev.duplicate_key[1]++;
+          else ev.duplicate_key[2]++;
+        end
+      if (beaten) continue;
+      if (phi0(ev.fits[i]) < -OWNED_HI || phi0(ev.fits[i]) >= OWNED_HI) ev.owner++;
       else kept.push_back(ev.fits[i]);
     end
 
@@ -153,7 +158,10 @@ module tb_track_sel;
     ev.sent.delete();
     ev.sat = 1'b0;
     foreach (kept[i]) begin
-      if (i >= N_TRACK) break;
+      if (i >= N_TRACK) begin
+        ev.sat_unsent += int'(kept[i][TRK_SAT_BIT]);
+        continue;
+      end
       ev.sent.push_back(kept[i]);
       ev.sat |= kept[i][TRK_SAT_BIT];
       if (i > 0 && abs_qpt(kept[i]) == abs_qpt(kept[i-1])) ev.qpt_tie++;
@@ -163,48 +171,21 @@ module tb_track_sel;
   endfunction
 
   // STIMULUS
-  // Most fits carry all six layers. Some copy an earlier fit and move its
-  // stubs on one to four layers, so that the two share fewer stubs.
-  function automatic beat_t random_fit(int id, beat_t earlier[$], int copy_percent);
+  // Only the largest |QPT| saturates, so that an event of more than N_TRACK
+  // kept fits has its saturated tracks among those not sent.
+  function automatic beat_t random_fit(int id);
     int qpt_values[] = '{0, 5, 600, 600, 2047, 30000, 65535};
     int qpt = qpt_values[$urandom_range(qpt_values.size() - 1)];
     int phi = $urandom_range(2 * PHI0_MAX + 1) - PHI0_MAX - 1;
     int chi_rphi = $urandom_range(200);
     int chi_rz = $urandom_range(200);
     logic [N_LAYER-1:0] mask = '1;
-    logic [REFS_W-1:0] refs;
-    int moved[$];
+    logic [REFS_W-1:0] refs = REFS_W'({$urandom, $urandom});
     beat_t beat;
 
     if ($urandom_range(1) != 0) qpt = -qpt;
-    case ($urandom_range(11))
-      0: phi = -OWNED_HI;
-      1: phi = -OWNED_HI - 1;
-      2: phi = OWNED_HI - 1;
-      3: phi = OWNED_HI;
-      default: ;
-    endcase
-    if ($urandom_range(9) == 0) begin
-      chi_rphi = 160 + $urandom_range(40);
-      chi_rz = CHI2_CUT - chi_rphi + $urandom_range(1);
-    end
 
-    if (earlier.size() > 0 && $urandom_range(99) < copy_percent) begin
-      beat_t model = earlier[$urandom_range(earlier.size() - 1)];
-      mask = model[TRK_MASK_LSB+:N_LAYER];
-      refs = model[TRK_REF_LSB+:REFS_W];
-      for (int l = 0; l < N_LAYER; l++) moved.push_back(l);
-      moved.shuffle();
-      moved = moved[0:$urandom_range(3)];
-      foreach (moved[i]) refs[moved[i]*TRK_REF_W] ^= 1'b1;
-      if ($urandom_range(1) != 0) begin
-        chi_rphi = int'(model[TRK_CHI2_RPHI_LSB+:CHI2_W]);
-        chi_rz = int'(model[TRK_CHI2_RZ_LSB+:CHI2_W]);
-      end
-    end else begin
-      repeat ($urandom_range(2)) mask[$urandom_range(N_LAYER - 1)] = 1'b0;
-      refs = REFS_W'({$urandom, $urandom});
-    end
+    repeat ($urandom_range(2)) mask[$urandom_range(N_LAYER - 1)] = 1'b0;
     for (int l = 0; l < N_LAYER; l++) if (!mask[l]) refs[l*TRK_REF_W+:TRK_REF_W] = '0;
 
     beat = RES_W'({$urandom, $urandom, $urandom, $urandom});
@@ -215,7 +196,7 @@ module tb_track_sel;
     beat[TRK_MASK_LSB+:N_LAYER] = mask;
     beat[TRK_REF_LSB+:REFS_W] = refs;
     beat[TRK_FIT_ID_LSB+:FIT_ID_W] = FIT_ID_W'(id);
-    beat[TRK_SAT_BIT] = $urandom_range(7) == 0;
+    beat[TRK_SAT_BIT] = qpt == 65535 || qpt == -65535;
     return beat;
   endfunction
 
@@ -261,11 +242,35 @@ module tb_track_sel;
   int marker_cycle[$];
   event_t events[$];
 
-  function automatic void add_event(int fits, int copy_percent);
+  // Adds to the last event a passing, owned, saturated fit and a copy of it
+  // with the stubs of moved layers changed, one layer fewer when drop is set,
+  // and a chi-square larger by chi_step.
+  function automatic void add_pair(int moved, bit drop, int chi_step);
+    beat_t base = random_fit(events[$].fits.size());
+    beat_t copy;
+    base[TRK_QPT_LSB+:TRK_QPT_W] = TRK_QPT_W'(65535);
+    base[TRK_PHI0_LSB+:TRK_PHI0_W] = '0;
+    base[TRK_CHI2_RPHI_LSB+:CHI2_W] = CHI2_W'(100);
+    base[TRK_CHI2_RZ_LSB+:CHI2_W] = CHI2_W'(100);
+    base[TRK_MASK_LSB+:N_LAYER] = '1;
+    base[TRK_SAT_BIT] = 1'b1;
+    copy = base;
+    copy[TRK_FIT_ID_LSB+:FIT_ID_W] = FIT_ID_W'(events[$].fits.size() + 1);
+    copy[TRK_CHI2_RPHI_LSB+:CHI2_W] = CHI2_W'(100 + chi_step);
+    for (int l = 0; l < moved; l++) copy[TRK_REF_LSB+l*TRK_REF_W] ^= 1'b1;
+    if (drop) begin
+      copy[TRK_MASK_LSB+N_LAYER-1] = 1'b0;
+      copy[TRK_REF_LSB+(N_LAYER-1)*TRK_REF_W+:TRK_REF_W] = '0;
+    end
+    events[$].fits.push_back(base);
+    events[$].fits.push_back(copy);
+  endfunction
+
+  function automatic void add_event(int fits);
     event_t ev;
     ev.tag = TAG_W'(events.size());
     ev.flags = EVF_W'($urandom);
-    for (int i = 0; i < fits; i++) ev.fits.push_back(random_fit(i, ev.fits, copy_percent));
+    for (int i = 0; i < fits; i++) ev.fits.push_back(random_fit(i));
     marker_cycle.push_back(FIRST_S_F + events.size() * EVENT_PERIOD + T_FIT_DEADLINE);
     events.push_back(ev);
   endfunction
@@ -315,30 +320,58 @@ module tb_track_sel;
     end
   endtask
 
-  int results_seen;
   always @(posedge clk) if (rst_n && m_sel_valid) results_seen++;
+
+  // Adds an event of N_TRACK + 3 fits that pass the cut and are owned but
+  // for one on each side of the cut and of the owned range, so that exactly
+  // N_TRACK are kept.
+  function automatic void add_edge_event();
+    int chi2_rz[7] = '{CHI2_CUT - 160, CHI2_CUT - 160, CHI2_CUT - 159, 0, 0, 0, 0};
+    int phi[7] = '{0, 0, 0, -OWNED_HI, OWNED_HI - 1, -OWNED_HI - 1, OWNED_HI};
+    add_event(N_TRACK + 3);
+    for (int i = 0; i < N_TRACK + 3; i++) begin
+      beat_t fit = events[$].fits[i];
+      fit[TRK_CHI2_RPHI_LSB+:CHI2_W] = CHI2_W'(160);
+      fit[TRK_CHI2_RZ_LSB+:CHI2_W] = CHI2_W'(i < 7 ? chi2_rz[i] : i);
+      fit[TRK_PHI0_LSB+:TRK_PHI0_W] = TRK_PHI0_W'(i < 7 ? phi[i] : 0);
+      events[$].fits[i] = fit;
+    end
+  endfunction
 
   // TESTS
   // Legal: event 1 sends its first fit in the cycle after the last fit of
-  // event 0, the closest that the interface allows.
+  // event 0, the closest that the interface allows. Event 2 follows event 1
+  // as closely where the random order allows.
   task automatic test_legal();
-    int s_f1 = FIRST_S_F + EVENT_PERIOD;
-    add_event(N_FIT, 10);
-    add_event(20, 50);
+    add_event(N_FIT);
+    add_event(14);
+
+    // Pairs of event 1: a duplicate removed by layers, by chi-square either
+    // way and by fit ID, and a pair of three shared stubs that both stay
+    add_pair(1, 1'b1, 0);
+    add_pair(1, 1'b0, 1);
+    add_pair(2, 1'b0, 0);
+    add_pair(2, 1'b0, -1);
+    add_pair(3, 1'b0, 0);
+    add_edge_event();
     foreach (events[e]) begin
       events[e] = select(events[e]);
-      $display("NOTE event %0d: %0d fits, %0d cut, %0d duplicates, %0d not owned, %0d sent",
-               e, events[e].fits.size(), events[e].cut, events[e].duplicate, events[e].owner,
-               events[e].sent.size());
-      $display("NOTE event %0d: %0d |QPT| ties among sent tracks, overflow %b", e,
-               events[e].qpt_tie, events[e].ovf);
+      $display("NOTE event %0d: %0d fits, %0d cut, duplicates %0d %0d %0d, %0d not owned", e,
+               events[e].fits.size(), events[e].cut, events[e].duplicate_key[0],
+               events[e].duplicate_key[1], events[e].duplicate_key[2], events[e].owner);
+      $display("NOTE event %0d: %0d sent, %0d |QPT| ties, overflow %b, SAT %b (%0d not sent)",
+               e, events[e].sent.size(), events[e].qpt_tie, events[e].ovf, events[e].sat,
+               events[e].sat_unsent);
     end
     plan_event(events[0], FIRST_S_F + LAST_FIT, FIRST_S_F + FIRST_FIT);
-    plan_event(events[1], FIRST_S_F + LAST_FIT + 1, s_f1 + LAST_FIT);
-    if (s_f1 + FIRST_FIT != FIRST_S_F + LAST_FIT + 1) error("event 1 fits outside its window");
-    if (events[0].cut + events[1].cut == 0 || events[0].duplicate + events[1].duplicate == 0 ||
-        events[0].owner + events[1].owner == 0 || events[0].qpt_tie + events[1].qpt_tie == 0 ||
-        !events[0].ovf || events[1].ovf)
+    plan_event(events[1], FIRST_S_F + LAST_FIT + 1, FIRST_S_F + EVENT_PERIOD + LAST_FIT);
+    plan_event(events[2], FIRST_S_F + 2 * EVENT_PERIOD + FIRST_FIT,
+               FIRST_S_F + 2 * EVENT_PERIOD + LAST_FIT);
+    foreach (events[1].duplicate_key[k])
+      if (events[1].duplicate_key[k] == 0) error($sformatf("no duplicate removed by key %0d", k));
+    if (events[2].cut != 1 || events[2].owner != 2 || events[2].sent.size() != N_TRACK ||
+        events[2].ovf || !events[0].ovf || events[0].qpt_tie == 0 || events[0].sat ||
+        events[0].sat_unsent == 0 || !events[1].sat)
       error("the stimulus does not reach every selection rule");
 
     rst_n = 1'b1;
@@ -355,8 +388,8 @@ module tb_track_sel;
   task automatic test_break_handoff();
     int last = FIRST_S_F + LAST_FIT;
     beat_t final_fit;
-    add_event(6, 0);
-    add_event(4, 0);
+    add_event(6);
+    add_event(4);
     final_fit = events[0].fits.pop_back();
     plan_event(events[0], last - 1, FIRST_S_F + FIRST_FIT);
     events[0].fits.push_back(final_fit);
@@ -373,13 +406,6 @@ module tb_track_sel;
   endtask
 
   initial begin
-    cycle = 0;
-    error_count = 0;
-    results_seen = 0;
-    trk_rd_index = '0;
-    trk_release = 1'b0;
-    s_res_valid = '0;
-    s_kev_valid = 1'b0;
     repeat (4) @(negedge clk);
     if ($test$plusargs("break_handoff")) test_break_handoff();
     else test_legal();
