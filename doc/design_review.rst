@@ -9,7 +9,7 @@ and the test that covers it. ``S`` is the event's slot start, and ``S_F`` is
 ``S + 8``, the cycle of its first formatted stub.
 
 Tests are named as ``make`` runs them: a top-level case by its name, a unit
-bench as ``unit/<bench>``, a model test as ``model/<test>`` and a proof as
+bench run as ``unit/<name>``, a model test as ``model/<test>`` and a proof as
 ``formal/<proof>``. All of them run in ``.ci/run``. A checker named in the
 table is bound in every bench that contains its unit.
 
@@ -35,9 +35,12 @@ table is bound in every bench that contains its unit.
      - Every fit holds its engine slot for exactly six rounds, so an event's
        fits retire in its own window and in order. track_sel keeps three sets
        owned by collection, selection and sending, with an ownership checker.
+       It compares one event at a time, and the first fit of an event must
+       come after the last fit of the event before.
      - ``mixed_layers_stall``, ``fit_full_load``, ``fit_full_load_stall``,
-       ``record_fifo_stall``, ``mtf_track_sel_chk``, ``formal/kf_retire``
-       (one engine pair)
+       ``record_fifo_stall``, ``next_event_fits``, ``unit/track_sel``,
+       ``unit/track_sel_handoff``, ``mtf_track_sel_chk``,
+       ``formal/kf_retire`` (one engine pair)
    * - The first header set the reference IDs, so one bad lane 0 emptied the
        other eleven lanes.
      - High
@@ -82,8 +85,8 @@ table is bound in every bench that contains its unit.
      - Medium
      - Every selection ends in a unique key, listed in the architecture notes.
      - ``overlap_stubs``, ``list_cap_over``, ``readout_cap_at``,
-       ``track_cap_over``, ``qpt_tie``, ``lane_id_tie``, ``model/test_fit``,
-       ``model/test_front``
+       ``track_cap_over``, ``qpt_tie``, ``lane_id_tie``, ``unit/track_sel``,
+       ``model/test_fit``, ``model/test_front``
    * - Greedy dispatch leaves freed engine slots empty between events, and
        under sustained full load the seventh event loses 8 fits.
      - High
@@ -116,9 +119,18 @@ table is bound in every bench that contains its unit.
      - ``reset_mid_frame``, ``reset_both``
 
 Every test named in the last column passed in the last run of ``.ci/run``
-that the verification notes record, except ``lane_id_tie`` and
-``fit_full_load_stall``, which were added later and passed in their own
-``make top/<case>`` runs.
+that the verification notes record. That run was made on the design with
+the Kalman update split into its stage modules and without the next-event
+handoff of track_sel. ``unit/track_sel`` and ``unit/track_sel_handoff`` were
+added after it and pass in their own ``make`` runs. When they were added,
+``a_no_stray0`` and ``a_no_stray1`` of ``mtf_track_sel_chk`` were narrowed
+so that a fit of the next event fails ``a_no_handoff_write`` alone. After
+that change the top-level cases ``next_event_fits``, ``back_to_back``,
+``mixed_layers_stall``, ``record_fifo_stall``, ``fit_full_load``,
+``fit_full_load_stall``, ``fit_load_phases``, ``reset_dp``,
+``reset_mid_frame``, ``reset_both``, ``qpt_tie``, ``overlap_stubs`` and
+``track_cap_over`` passed in their own ``make top/<case>`` runs. The other
+cases of the table were not run again.
 
 Some rows are reached only through the load or the ties of a stimulus. We
 counted these with the model's own functions (``mtf_front.run_front``,
@@ -150,6 +162,18 @@ case script writes:
   within a replay cycle in ``list_cap_over``, cells of equal count in one
   column in ``readout_cap_at``, the seed index and the cut to 24 in
   ``track_cap_over``, and the fit ID of the pT sort in ``qpt_tie``.
+- In ``next_event_fits`` the bench itself counted 21 events whose first fit
+  reached track_sel in the cycle after the last fit of the full event before
+  them. ``unit/track_sel`` does the same for the first two of three events
+  of 48, 24 and 27 fits in random order, and checks every selection result
+  and every track sent against the rules of the architecture notes, which it
+  computes itself. Its stimulus reaches a duplicate removed by layers, by
+  chi-square and by fit ID, ties of ``|QPT|`` in the pT sort, fits on both
+  sides of the chi-square cut and of the owned range, and events of more
+  than and of exactly 24 kept fits. ``unit/track_sel_handoff`` sends
+  that first fit in the cycle of the last fit instead, and passes only when
+  ``a_no_handoff_write`` fails exactly once, one cycle later, and nothing
+  else fails.
 - ``lane_id_tie`` ties two groups of six headers twice. In one event the
   group of lane 0 carries the correct IDs, and in the other it carries a
   wrong bunch ID and still wins.
