@@ -20,20 +20,27 @@ all: lint test elab
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
 KNOWN_FAIL :=
 
+# Print the verdict of a check from the reason $$why it failed, empty when it
+# passed: $(call verdict,name,log,pattern). A failure shows the first lines
+# of the log that match the pattern.
+define verdict
+if [ -z "$$why" ]; then echo "PASS $(1)"; exit 0; fi; \
+if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then \
+  echo "KNOWN-FAIL $(1) ($$why, see $(2); listed in README.md)"; exit 0; fi; \
+echo "FAIL $(1) ($$why, see $(2))"; \
+grep -m 5 -E '$(3)' $(2) | sed 's/^/  /'; exit 1
+endef
+
 # Run a bench, then print its verdict: $(call run_bench,name,log,command).
 # It passes when it exits 0, prints a line starting with PASS, and prints no
 # line starting with FAIL and no %Error or %Fatal message.
 define run_bench
-rc=0; timeout $(RUN_TIMEOUT) $(3) > $(2) 2>&1 || rc=$$?; \
+rc=0; why=; timeout $(RUN_TIMEOUT) $(3) > $(2) 2>&1 || rc=$$?; \
 if [ $$rc -eq 124 ]; then why="timeout after $(RUN_TIMEOUT) s"; \
 elif [ $$rc -ne 0 ]; then why="exit $$rc"; \
 elif grep -q -E '^FAIL|%(Error|Fatal)' $(2); then why="error reported"; \
-elif ! grep -q '^PASS' $(2); then why="no verdict"; \
-else echo "PASS $(1)"; exit 0; fi; \
-if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then \
-  echo "KNOWN-FAIL $(1) ($$why, see $(2); listed in README.md)"; exit 0; fi; \
-echo "FAIL $(1) ($$why, see $(2))"; \
-grep -m 5 -E '^FAIL|%(Error|Fatal)' $(2) | sed 's/^/  /'; exit 1
+elif ! grep -q '^PASS' $(2); then why="no verdict"; fi; \
+$(call verdict,$(1),$(2),^FAIL|%(Error|Fatal))
 endef
 
 # LINT
@@ -156,6 +163,7 @@ model-none:
 	@echo "FAIL model (no model/tests/test_*.py)"; exit 1
 
 # A bench builds once per make run, also when several checks use it.
+.NOTINTERMEDIATE: unit-build/%
 unit-build/%:
 	@dir=build/unit/$*; mkdir -p $$dir $(COV_DIR)/unit; rm -f $$dir/build.ok; \
 	if [ ! -f dv/unit/$*/$*.f ]; then echo "%Error: dv/unit/$*/$*.f missing" > $$dir/build.log; \
@@ -174,7 +182,7 @@ unit/%: unit-build/%
 
 # $(call run_fires,check,log,command,assertion)
 define run_fires
-rc=0; timeout $(RUN_TIMEOUT) $(3) +verilator+error+limit+100 > $(2) 2>&1 || rc=$$?; \
+rc=0; why=; timeout $(RUN_TIMEOUT) $(3) +verilator+error+limit+100 > $(2) 2>&1 || rc=$$?; \
 failed='%Error: .*Assertion failed in [^ ]*\.$(4):'; \
 fired=$$(grep -c -E "$$failed" $(2)); \
 others=$$(grep -E '^(FAIL|ERROR)|%(Error|Fatal)' $(2) | grep -c -v -E "$$failed"); \
@@ -185,12 +193,8 @@ elif [ $$rc -ne 0 ]; then why="exit $$rc"; \
 elif [ $$fired -ne 1 ]; then why="$(4) failed $$fired times, expected once"; \
 elif [ $$others -ne 0 ]; then why="$$others other errors"; \
 elif [ -z "$$expect" ] || [ "$$at" != "$$expect" ]; then why="$(4) failed at [$$at], expected at [$$expect]"; \
-elif ! grep -q '^END' $(2); then why="no end line"; \
-else echo "PASS $(1)"; exit 0; fi; \
-if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then \
-  echo "KNOWN-FAIL $(1) ($$why, see $(2); listed in README.md)"; exit 0; fi; \
-echo "FAIL $(1) ($$why, see $(2))"; \
-grep -m 5 -E '^(FAIL|ERROR)|%(Error|Fatal)' $(2) | sed 's/^/  /'; exit 1
+elif ! grep -q '^END' $(2); then why="no end line"; fi; \
+$(call verdict,$(1),$(2),^(FAIL|ERROR)|%(Error|Fatal))
 endef
 
 define unit_fires
