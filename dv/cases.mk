@@ -70,7 +70,7 @@ SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
 
 CASE_DIR := build/tb/cases
-CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk
+CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh
 
 # Cases of 1,000 events run longer than the default limit.
 top/full_rate top/cand_cap top/fit_full_load: RUN_TIMEOUT := 1800
@@ -87,6 +87,9 @@ $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 	if bash dv/tests/cases/$*.sh $(@D) > $(@D)/gen.log 2>&1; then touch $@; \
 	else echo "FAIL top/$* (stimulus generation, see $(@D)/gen.log)"; \
 	  tail -n 3 $(@D)/gen.log | sed 's/^/  /'; exit 1; fi
+
+# apb_back_to_back runs the script of apb_regs
+$(CASE_DIR)/apb_back_to_back/gen.ok: dv/tests/cases/apb_regs.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that
