@@ -15,11 +15,13 @@ the same clock. The neighbour gets 30 % of the period on each side, so every
 unit input and output is timed against 3.75 ns. The minimum delays are 0.5 ns
 on inputs and 0.2 ns on outputs.
 
-- The geometry write data (``geo_wdata``) of ``mtf_stub_fmt`` has a minimum
-  input delay of 0.25 ns. It runs from a flop in ``mtf_regs`` straight to the
-  SRAM data pins and arrives 0.25 ns after the clock at the fast corner in
-  the top join, so against the common 0.5 ns the hold repair of the unit
-  would not cover it. The value leaves no room below that arrival.
+- Every input of ``mtf_stub_fmt`` has a minimum delay of 0.2 ns. Its SRAM
+  address and data pins are fed from inputs through muxes only, and the
+  flops of ``mtf_link_rx`` and ``mtf_regs`` reach those inputs from 0.23 ns
+  after the clock at the fast corner in the top join. The other units keep
+  0.5 ns, which is later than that arrival, so their layouts repair hold
+  against a later input than the top gives them. The join meets hold on
+  their inputs before any layout repair.
 - At the top the reset ports only assert the synchronizers, so they are false
   paths there. Inside a unit the reset is an ordinary synchronous input.
 
@@ -99,52 +101,42 @@ The top has been timed at the small size only. The figures below are from
      - Worst slack
      - Path
    * - Setup, slow corner
-     - +4.68 ns
+     - +4.61 ns
      - ``u_rz_filter/m_job_tag[3]`` to ``u_kf/s_job_tag[3]``
    * - Setup into ``u_kf/s_job_valid``
-     - +5.57 ns
+     - +5.46 ns
      - ``u_rz_filter/m_job_valid[0]`` to ``u_kf/s_job_valid[0]``
    * - Setup into ``u_ht/cfg_r_nom``
      - +6.15 ns
      - ``u_regs/cfg_r_nom[1]`` to ``u_ht/cfg_r_nom[1]``
    * - Hold, fast corner
-     - +0.04 ns
-     - ``u_link_rx/m_raw_stub[54]`` to ``u_stub_fmt/s_raw_stub[54]``
+     - +0.17 ns
+     - ``u_link_rx/m_raw_valid[0]`` to ``u_stub_fmt/s_raw_valid[0]``
    * - Hold, slow corner
-     - -0.23 ns
-     - ``u_link_rx/m_raw_stub[54]`` to ``u_stub_fmt/s_raw_stub[54]``
-   * - Hold into ``u_stub_fmt/geo_wdata``, fast corner
-     - +0.42 ns
+     - +0.09 ns
+     - ``u_link_rx/m_raw_valid[0]`` to ``u_stub_fmt/s_raw_valid[0]``
+   * - Hold into ``u_stub_fmt/geo_wdata``, fast and slow corner
+     - +0.42 and +0.53 ns
      - ``u_regs/geo_wdata[0]`` to ``u_stub_fmt/geo_wdata[0]``
 
 - Before the glue was repaired, the model of ``mtf_kf`` gave -6.37 ns on
   ``s_job_valid[0]``. That pin drove the select of the arrival mux without a
   buffer and presented 1.70 pF, so the path read as logic at both ends. With
-  the glue repaired it has +5.57 ns and arrives 0.36 ns after the clock.
-- The worst input of the ``mtf_kf`` glue is ``s_job_tag[1]`` to
-  ``owed_reg``, with +1.25 ns against the assumed 3.75 ns in its join
-  (``make build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``). The
-  netlist run with the engines as shells gives the same figure (``make
-  synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SIZE=small
-  SYNTH_SHELLS=mtf_kf_engine SYNTH_JOIN=netlists``).
-- Before its hold repair, ``mtf_stub_fmt`` has -0.13 ns of hold on
-  ``geo_wdata`` at the fast corner, and the repair starts from -0.73 ns on
-  the SRAM data pins at the slow corner. It adds 216 cells. The join then
-  gives ``geo_wdata`` +0.42 ns of hold at the fast corner and +0.53 ns at
-  the slow corner.
-- The run fails on hold at the slow corner. In ``mtf_stub_fmt`` the module
-  field of ``s_raw_stub`` and the register address ``geo_addr`` reach the
-  SRAM address pins through the address mux, with no flop between. The SRAM
-  needs more hold time at the slow corner, and the repair of the unit meets
-  it for inputs that arrive 0.5 ns after the clock. The flops of
-  ``mtf_link_rx`` and ``mtf_regs`` drive these pins from 0.26 ns, so 14
-  inputs miss, from -0.04 to -0.23 ns (eight of ``s_raw_stub`` and six of
-  ``geo_addr``). The layout of ``mtf_stub_fmt`` repairs against the same
-  0.5 ns with its 0.2 ns margin, which covers arrivals from 0.3 ns, still
-  later than these.
-- The same ``s_raw_stub`` path is the worst at the fast corner, where it
-  meets hold by 0.04 ns with an ideal clock. That leaves no room for skew
-  between the clock trees of ``mtf_link_rx`` and ``mtf_stub_fmt``.
+  the glue repaired it has +5.46 ns.
+- The worst input of the ``mtf_kf`` glue is ``s_job_tag[1]``, with +1.21 ns
+  against the assumed 3.75 ns in its join (``make
+  build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``).
+- The SRAM address and data pins of ``mtf_stub_fmt`` are fed from its inputs
+  (the module field of ``s_raw_stub``, ``geo_addr`` and ``geo_wdata``)
+  through muxes only, and the SRAMs need more hold time at the slow corner.
+  With the common 0.5 ns minimum input delay, the unit's hold repair left 14
+  of these inputs -0.04 to -0.23 ns short at the slow corner in the join,
+  because the flops of ``mtf_link_rx`` and ``mtf_regs`` reach them from
+  0.23 ns. Every input of ``mtf_stub_fmt`` now has a minimum delay of
+  0.2 ns, and the join meets hold at both corners.
+- The hold slack between units is at most 0.17 ns at the fast corner with
+  an ideal clock, so the skew between the clock trees of two units must stay
+  below that. No clock tree of the top has been built.
 - No unit input has logic at both ends of its worst path (3,024 part input
   pins).
 
@@ -240,6 +232,19 @@ straight from the ``s_fs_stub`` inputs, which the input constraint launches
 0.5 ns after an ideal clock while the macros see the whole clock tree. The
 log does not list the other endpoints, so the address pins were not checked
 one by one. Routing has not been run.
+
+A write register in front of the macro ports was tried in RTL and not kept.
+Synthesized at full size (``make synth SYNTH_TOP=mtf_stub_buf``), it moved
+the ideal-clock hold miss from the inputs to the register (-0.175 ns at
+``A_DIN``, -0.149 ns at ``A_ADDR``, 1,578 endpoints below zero against 116),
+and the register's own inputs would still be launched 0.5 ns after an ideal
+clock while their flops see the clock tree. The cause is the input
+constraint, which gives the launching unit no clock insertion delay. We
+expect the fix to be a minimum input delay (or a virtual clock latency) that
+includes the insertion delay of the launching unit, checked by another run
+to clock-tree synthesis. The -0.083 ns that synthesis showed into a macro
+address pin is on the read address (``B_ADDR``) from ``read_slot_reg``, a
+path inside the unit.
 
 .. list-table::
    :header-rows: 1
