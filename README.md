@@ -165,20 +165,22 @@ method and the worst paths are in `doc/implementation.rst`.
 
 The top glue was timed with every unit as its extracted timing model, at the
 small size only (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`, ideal
-clock). The run fails on its worst setup path, which is an error of the
-`mtf_kf` model rather than a path of the design.
+clock, setup at the slow corner and hold at both). Each model is written
+after the unit's electrical and hold repair, and the models of `mtf_kf` and
+`mtf_ht` from their repaired glue. The run passes.
 
 | Check | Worst slack | Path |
 |---|---|---|
-| Setup, slow corner | -6.37 ns | `u_rz_filter/m_job_valid[0]` (a flop) to `u_kf/s_job_valid[0]`. The `mtf_kf` model is written from glue that was never buffered, so this input presents 1.70 pF. The glue buffered as in its own run has +1.25 ns on its worst input. |
-| Setup, next endpoint | +2.20 ns | `u_rz_filter/m_job_tag[2]` to `u_kf/s_job_tag[2]` |
-| Hold, fast corner | -0.11 ns | `u_regs/geo_wdata` to the SRAM data pins of `u_stub_fmt`, from a `mtf_stub_fmt` model written before hold repair |
-| Setup into `mtf_ht`, `cfg_r_nom` | +6.15 ns | `r_nom_reg` of `u_regs` |
+| Setup, slow corner | +4.61 ns | `u_rz_filter/m_job_tag[3]` to `u_kf/s_job_tag[3]` |
+| Hold, fast corner | +0.17 ns | `u_link_rx/m_raw_valid[0]` to `u_stub_fmt/s_raw_valid[0]` |
+| Hold, slow corner | +0.09 ns | same path |
+| Setup into `mtf_ht`, `cfg_r_nom` | +6.15 ns | `u_regs/cfg_r_nom[1]` |
+| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +0.42 ns fast, +0.53 ns slow | `u_regs/geo_wdata[0]` |
 
-The engine `start` input of `mtf_kf` now comes straight from one flop per
-engine, decoded a cycle ahead, so the fit schedule is unchanged. The
-full-size `mtf_kf_engine` model (216,873 cells) gives that input +4.33 ns
-(`make build/synth/mtf_kf/model_slow.lib`).
+No input of a unit has logic at both ends of its worst path (3,024 pins).
+The engine result of `mtf_kf_engine` now leaves its second format register
+with no logic after it, because the unit scales -yK so that every engine
+rounds q/pT at one fixed bit.
 
 ## Layout
 
@@ -207,6 +209,7 @@ corners.
 | `mtf_kf_layer_ram` (piece of `mtf_kf`) | 7,748 | 142,561 | 715 x 715 um | +5.46 / +7.48 ns | +0.31 / +0.20 ns | 7,767 nets, 0 DRC | pass, 19 min | `make pnr/mtf_kf_layer_ram` |
 | `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,461 | 171,811 | 784 x 784 um | +0.73 / +3.31 ns | +0.39 / +0.20 ns | 16,615 nets, 0 DRC | pass, 45 min | `make pnr/mtf_kf_engine` |
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
+| `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
 `mtf_out`, `mtf_ht`, `mtf_stub_fmt` and the nine pieces were laid out from
@@ -235,7 +238,7 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_kf_prep` | none | 2 | 7,917 | pass |
 | `mtf_kf_recip` | none | 5 | 5,948 | pass |
 | `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 | pass in the third run |
-| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | not run |
+| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | `product` passes, `_rz` not run |
 | `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | not run |
 | `mtf_kf_view_residual` | none | 4 | 6,899 | pass |
 | `mtf_kf_view_gain` | none | 4 | 30,383 | not run |
