@@ -210,6 +210,7 @@ corners.
 | `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,461 | 171,811 | 784 x 784 um | +0.73 / +3.31 ns | +0.39 / +0.20 ns | 16,615 nets, 0 DRC | pass, 45 min | `make pnr/mtf_kf_engine` |
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
 | `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
+| `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
 `mtf_out`, `mtf_ht`, `mtf_stub_fmt` and the nine pieces were laid out from
@@ -239,16 +240,18 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_kf_recip` | none | 5 | 5,948 | pass |
 | `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 | pass in the third run |
 | `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | `product` passes, `_rz` not run |
-| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | not run |
+| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | `numerator` passes, `_rz` not run |
 | `mtf_kf_view_residual` | none | 4 | 6,899 | pass |
 | `mtf_kf_view_gain` | none | 4 | 30,383 | not run |
 | `mtf_kf_view_state` | none | 4 | 15,219 | not run |
 
-`make gate` runs the small top's netlist (1,059,321 cells, joined from unit
+`make gate` runs the small top's netlist (1,064,169 cells, joined from unit
 netlists) in Icarus from unknown flop values, after the synthesis buffers
-are mapped to plain connections in Yosys. `gate/tb_gate` passes (every
-control output known after reset) and `gate/tb_gate_case` passes with the
-17 output beats of three `small_full_load` events equal to the model's.
+are mapped to plain connections in Yosys. On this tree's RTL `gate/tb_gate`
+passes (every control output known after reset), and `gate/tb_gate_case`
+passes with the output beats of three events equal to the model's, for
+`small_full_load` (`make gate`) and `small_fit_load` (18 beats, `make
+gate/tb_gate_case GATE_CASE=small_fit_load`).
 
 ## Known issues
 
