@@ -74,10 +74,12 @@ if it can, runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed below.
 
-Its last run, on a clean clone of this tree before the layout figures and
-the one-job flow calls of `syn/synth.sh` and `syn/pnr.sh` were added (which
-CI does not run), took 43 minutes with six jobs (`CI_JOBS=6`) beside two
-layouts and printed `131 passed, 0 failed` with no known failures.
+Its last run, on a clean clone of this tree before the layout figures of
+this README and the layer adjustment of `syn/fastroute.tcl` were added
+(neither of which CI runs), took 70 minutes with six jobs (`CI_JOBS=6`)
+beside two layouts and a gate-level run and printed `142 passed, 0 failed`
+with no known failures. Lint took 4 minutes, test 43, elab 13, formal 52
+and mutants 27, partly side by side.
 
 The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
 `make pnr`, `make gate` and `make gate-rtl`.
@@ -101,7 +103,7 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,785 of 2,790), 98.4 % of branches (671 of 682), 43 of 43 cover points hit | at least 90 % each | `make coverage` in the last `.ci/run` |
+| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,764 of 2,769), 98.4 % of branches (671 of 682), 43 of 43 cover points hit | at least 90 % each | `make coverage` in the last `.ci/run` |
 
 The accuracy and efficiency runs ran the bench binary that `make test`
 builds on this tree, with the arguments of its `fit_accuracy` rule, and then
@@ -234,7 +236,7 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | not run |
 | `mtf_rz_seed` | none | 16 | 9,706 | pass |
 | `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | not run |
-| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,441 | pass |
+| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass on the RTL before the result path change |
 | `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | `layer_ram`, `meta_ram` and `x_ram` pass, `p_ram` not run |
 | `mtf_kf_prep` | none | 2 | 7,917 | pass |
 | `mtf_kf_recip` | none | 5 | 5,948 | pass |
