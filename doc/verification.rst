@@ -864,8 +864,7 @@ Results
 ~~~~~~~
 
 The figures below are from ``make coverage`` in the last ``.ci/run``, over
-every check of ``make test`` but ``top/lane_id_mismatch``, which failed there
-on a checker slip fixed since (the README gives the run).
+every check of ``make test`` (the README gives the run).
 
 .. list-table::
    :header-rows: 1
@@ -912,12 +911,12 @@ on a checker slip fixed since (the README gives the run).
      - 11 of 12
      - 91.7
    * - ``mtf_kf``
-     - 160 of 160
+     - 157 of 157
      - 100.0
      - 63 of 64
      - 98.4
    * - ``mtf_kf_engine``
-     - 104 of 104
+     - 84 of 84
      - 100.0
      - 26 of 26
      - 100.0
@@ -946,6 +945,11 @@ on a checker slip fixed since (the README gives the run).
      - 100.0
      - 14 of 16
      - 87.5
+   * - ``mtf_kf_view``
+     - no procedural code
+     -
+     -
+     -
    * - ``mtf_kf_view_gain``
      - 57 of 57
      - 100.0
@@ -1067,7 +1071,7 @@ on a checker slip fixed since (the README gives the run).
      - 8 of 8
      - 100.0
    * - Total
-     - 2,787 of 2,792
+     - 2,764 of 2,769
      - 99.8
      - 671 of 682
      - 98.4
@@ -2364,8 +2368,9 @@ failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
 two cores. The last run from a clean clone, with six jobs (``CI_JOBS=6``)
-beside two layouts of four cores each, took 2,605 s and printed ``131
-passed, 0 failed`` with no known failures:
+beside two layouts of four cores each and a gate-level run, took 4,192 s
+and printed ``142 passed, 0 failed`` with no known failures, so it missed
+the 30-minute aim on the loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -2375,22 +2380,22 @@ passed, 0 failed`` with no known failures:
      - Time
      - Result
    * - ``test``
-     - 1,525 s
-     - every check passed, the bench compiled with a cold compiler cache
+     - 2,577 s
+     - every check passed
    * - ``coverage``
-     - 2 s
+     - 3 s
      - lines, branches and 43 of 43 cover points passed
    * - ``mutants``
-     - 845 s
+     - 1,611 s
      - every row and proof passed
    * - ``lint``, beside ``test``
-     - 175 s
+     - 229 s
      - every check passed
    * - ``elab``, beside ``test``
-     - 737 s
+     - 801 s
      - every check passed
    * - ``formal``, beside the others, one proof at a time
-     - 2,605 s
+     - 3,119 s
      - all 15 proofs passed
 
 A run pinned to two cores (``taskset -c 6,7``) on an earlier commit of this
