@@ -215,15 +215,23 @@ corners.
 | `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
-`mtf_out`, `mtf_ht`, `mtf_stub_fmt` and the nine pieces were laid out from
-this tree's scripts (`mtf_stub_fmt` with its tiles where `place_macro` put
-them, see the known issues), and `mtf_track_sel` on its RTL before the
-unreached handoff path was removed. The runs of `mtf_link_rx`,
-`mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` were made with an earlier
-config, before the antenna margin and the lower densities were added, and
-their RTL has not changed since. Times are wall times on the shared machine,
-with two layouts and other jobs running. The method is in
-`doc/implementation.rst`.
+The rows record the RTL and scripts each run used:
+
+- `mtf_out`, `mtf_ht`, the pieces and `mtf_stub_fmt` ran on this tree's RTL
+  except `mtf_kf_engine`, whose result path changed after its run.
+  `mtf_stub_fmt` ran with its tiles where `place_macro` put them and before
+  its inputs got a minimum delay of 0.2 ns (see the known issues).
+- `mtf_kf_view_numerator` ran with the Metal2 and Metal3 adjustment of
+  `syn/fastroute.tcl`, which the config now gives every view stage, and
+  `mtf_kf_view_product` without it.
+- `mtf_track_sel` ran on its RTL before the unreached handoff path was
+  removed.
+- `mtf_link_rx`, `mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` ran with
+  an earlier config, before the antenna margin and the lower densities, and
+  their RTL has not changed since.
+
+Times are wall times on the shared machine, with two layouts and other jobs
+running. The method is in `doc/implementation.rst`.
 
 The pieces and their cells after synthesis (`make pnr/<piece>
 PNR_STAGE=synth`). A parent is synthesized with its children as port
