@@ -268,116 +268,102 @@ gate/tb_gate_case GATE_CASE=small_fit_load`).
 Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
-- `make pnr` fails. Eight of the ten units and nine pieces of the other two
-  pass at the small size (the layout table), among them `mtf_stub_fmt` in
-  its fourth attempt. `mtf_track_sel` passed on its RTL before the
-  unreached handoff path was removed. Its run on the current RTL was
-  stopped in detailed routing after an hour, so that smaller pieces could
-  finish in the time. The other pieces of `mtf_rz_filter`
-  and `mtf_kf` have not been laid out (the pieces table).
-- The `mtf_stub_fmt` layout placed its SRAM tiles 0.36 um past a Metal2
-  track (217 of 342 pins on a track), because `place_macro` moved them.
-  `syn/macro_rows.tcl` now places the tiles in the database at 0.25 um
-  (225 pins), which no routed run has used. The routed layout also has 18
-  slew and 13 capacitance violations of at most 0.14 ns, which the pass
-  criteria do not count and which were not repaired.
-- `mtf_kf_update` passes only in its third run. The first stopped at pin
-  placement (7,182 ports on a die sized by its cells), the second when hold
-  repair after clock-tree synthesis reached its buffer cap with every hold
-  slack already above +0.118 ns. Its die is now set by its pins, and its
-  hold margin is 0.1 ns instead of the common 0.2 ns. Most of its cells
-  after synthesis are buffers between ports, which the flow removes (860
-  cells in the layout).
-- `mtf_stub_buf` at full size misses hold after clock-tree synthesis. With
-  each lane's macros in a row beside its logic the worst hold before repair
-  was -2.28 ns, and repair stopped at its buffer cap after 3,838 buffers
-  with -0.008 ns left in its log (`make pnr/mtf_stub_buf PNR_SIZE=full
-  PNR_STAGE=cts`). The worst endpoint at every step was a macro data pin
-  fed straight from the `s_fs_stub` inputs. The input constraint
-  launches those inputs 0.5 ns after an ideal clock while the macros see
-  the whole clock tree, so the next step is a minimum input delay that
-  includes the launching unit's own clock insertion delay.
-- The four flop-RAM pieces of the engine take their widths from the
-  Makefile (`PNR_PARAMS.mtf_kf_*_ram`), set for the small size, and nothing
-  checks them against `rtl/mtf_defs.vh`.
+- `make pnr` fails, because not every unit and piece has passed on this
+  tree. Eight of the ten units and eleven pieces of the other two pass at
+  the small size (the layout table). The parents `mtf_rz_filter` and `mtf_kf`
+  and the stages `mtf_kf_view_gain`, `mtf_kf_view_state`,
+  `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz` and `mtf_kf_p_ram`
+  have no passing layout yet (the pieces table), and `mtf_kf_engine`,
+  `mtf_track_sel` and `mtf_stub_fmt` passed on earlier RTL or constraints.
+- The first layout of `mtf_kf_view_state` was stopped in detailed routing
+  with 18,927 violations after one pass and 17,360 part way through the
+  second, nearly all Metal2 shorts and spacing faults, while global routing
+  had left Metal4 and Metal5 almost empty. The view stages now get less
+  global-routing capacity on Metal2 and Metal3 (`syn/fastroute.tcl`).
+- `mtf_stub_fmt` was laid out with its SRAM tiles 0.36 um past a Metal2
+  track (217 of 342 pins on a track), because `place_macro` moved them, and
+  with the common minimum input delay. `syn/macro_rows.tcl` now places the
+  tiles at 0.25 um (225 pins) and its inputs have a minimum delay of 0.2 ns.
+  Neither has been laid out. Its layout also has 18 slew and 13 capacitance
+  violations of at most 0.14 ns, which the pass criteria do not count.
+- `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns,
+  because repair after clock-tree synthesis reached its buffer cap with every
+  hold slack already above +0.118 ns.
+- `mtf_stub_buf` at full size misses hold after clock-tree synthesis in both
+  attempts, -0.835 ns with its tiles in one column and, with each lane's
+  tiles in a row beside its logic, -0.008 ns after repair stopped at its cap
+  of 3,838 buffers (`make pnr/mtf_stub_buf PNR_SIZE=full PNR_STAGE=cts`).
+  The worst endpoint is a macro data pin fed from `s_fs_stub`, which the
+  constraint launches 0.5 ns after an ideal clock while the macros see the
+  whole clock tree. A write register in RTL moved the miss to the register
+  and was not kept. The fix we expect is an input constraint that includes
+  the launching unit's clock insertion delay.
+- Units other than `mtf_stub_fmt` keep a minimum input delay of 0.5 ns,
+  while their neighbours' flops reach them from 0.23 ns. The top join meets
+  hold on all their inputs with no repair, but their layouts repair hold
+  against the later arrival.
+- The paths between units are timed at the small size only, with an ideal
+  clock and no wires. Hold between units has +0.09 ns at the slow corner
+  and +0.17 ns at the fast one, which is the skew the top clock tree may
+  have. The full-size unit models are not built, because synthesis of the
+  larger units takes hours each.
+- The synthesis figures of `mtf_kf` were measured before the split of the
+  Kalman update and before the engine result path change.
+- `.ci/run` took 70 minutes on the loaded machine, against the aim of half
+  an hour.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
   lane 0 wins every vote. At 12 lanes the bound checker compares them with
   lane 0 only where every header of the window agrees.
-- Between resets, `event_once` keeps the slot timer locked (no relock, no
-  change of `CTRL.EN`), and no formal run reaches an abort trailer, which
-  needs about 460 cycles from reset. Only simulation sends one
-  (`reset_mid_frame`, `reset_dp`).
+- Between resets, `event_once` keeps the slot timer locked, and no formal
+  run reaches an abort trailer, which needs about 460 cycles from reset.
+  Simulation sends one (`reset_mid_frame`, `reset_dp`, `reset_apb_mid_frame`).
 - The header's DROPPED count saturates at 255, so after 256 or more events
   dropped in a row the next header's tag is not the last one plus one plus
   DROPPED. The order properties make an exception at 255.
 - M11 is proven equivalent only under the assumed range of the stored
-  determinant D (at most 1.5 times its seed). The range is asserted in every
-  simulation (`a_d_range`), not proven.
-- M24 is proven equivalent in the small configuration only. At full size
-  the `stream_reg` partition of eqy does not fit in memory.
+  determinant D (at most 1.5 times its seed), which every simulation asserts
+  (`a_d_range`) and no proof covers.
+- M24 is proven equivalent in the small configuration only, because at full
+  size the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
   `dv/mutants/draw.py` on the committed files does not give them again.
-- `make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small` fails at -6.37 ns, because
-  the `mtf_kf` and `mtf_ht` models are written from glue that was never
-  buffered (OpenSTA, which joins the models, cannot buffer). The paths
-  between units are timed at the small size only, since the full-size
-  `mtf_kf` model shows the same fault inside its glue.
-- The hold of `geo_wdata` into `mtf_stub_fmt` is still -0.11 ns in the join,
-  because the `mtf_stub_fmt` model comes from its netlist before hold
-  repair. The minimum input delay of 0.25 ns only helps that unit's layout.
-- The engine result `res_data` has logic on both sides of the piece
-  boundary (the q/pT shift and saturation in the engine, then the merge in
-  the glue), +2.24 ns at full size and +0.73 ns as the worst path of the
-  engine piece's layout. Shifting before the engine's second
-  format register would keep the latency, and has not been done.
-- `syn/constraint.sdc` gives unit inputs a minimum delay of 0.5 ns, but
-  unit outputs reach their neighbours from 0.23 ns at the fast corner, so
-  each unit's layout repairs hold against a later arrival than the top
-  gives it.
-- The synthesis figures of `mtf_kf` were measured before the split of the
-  Kalman update.
-- In the layout of `mtf_out` the worst setup path at both corners runs from
-  the input `rst_n` through logic to `m_axis_tvalid`, and in `mtf_link_rx`
-  the worst fast-corner path runs from `rst_n` to `s_axis_tready`. These
-  outputs are gated by the reset, so that no port takes or offers a transfer
-  in reset, and are not driven straight from a flop.
-- No test makes `a_no_handoff_write` fail. Only a probe outside the suite
-  showed that it fires on fits of two events in one cycle.
+- `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
+  gated by `rst_n`, so that no port takes or offers a transfer in reset.
+  They are not driven straight from a flop, and `rst_n` to `m_axis_tvalid`
+  is the worst setup path of the `mtf_out` layout.
 - No legal stimulus drops a fit, so a set `FIT_DROP` is checked against the
-  RTL only in `unit/kf`. The model now derives the fit starts and drops from
-  the start calendar (`model/mtf_calendar.py`), with two readings the
-  specification leaves open: a candidate without a job keeps its arrival
-  cycle, and jobs past their deadline leave the FIFO before the arrivals of
-  that cycle are written. The bench does not tell the model the calendar
-  phase of the first slot, so the model runs every phase and stops if they
-  disagree.
-- In `reset_dp` and `reset_mid_frame` the events cut by the reset are only
-  bounded, by their header flags and the model's count of the whole first
-  stimulus.
-- Of the four track fields, only `COT` saturates in a sent track with the
-  default geometry (`kf_sat_cot_edge`, whose outer stubs lie on the barrel
-  at the track's phi rather than on one helix). A saturated `PHI0` lies
-  outside the owned bins, so that track is never sent (`kf_sat_phi_edge`),
-  a fit leaves its Hough column by about 3 columns while `QPT` reaches 16
-  columns past the array, and a fitted `Z0` stays within about 20 mm of a
-  seed that `Z0_WIN` holds to 300 mm. The left shifts of the r-phi gain
-  are reached only in `unit/kf`.
+  RTL only in `unit/kf`. The model derives fit starts and drops from the
+  start calendar with two readings the specification leaves open (a
+  candidate without a job keeps its arrival cycle, and jobs past their
+  deadline leave the FIFO before that cycle's arrivals), and it runs every
+  calendar phase, because the bench does not give it the first slot's phase.
+- After a reset in mid-traffic the bench leaves open what the specification
+  leaves open: the cycle in which the ports close, the cycle of the abort
+  trailer after reset, and the counts of a cut event.
 - The bench requires `LANE_ERR_CNT` and `STUB_DROP_CNT` of events released
   before an `rst_n` reset, and `DROPPED` = 0 in the first header after a
-  reset, which the specification does not state. No reset case has lane
-  errors, stub drops or dropped events, so neither rule is exercised.
+  reset, which the specification does not state. No reset case exercises
+  either rule.
+- Of the four track fields only `COT` saturates in a sent track with the
+  default geometry (`kf_sat_cot_edge`, whose outer stubs lie on the barrel
+  at the track's phi rather than on one helix). A saturated `PHI0` is
+  outside the owned bins, a fit leaves its Hough column by about 3 columns
+  while `QPT` reaches 16 columns past the array, and a fitted `Z0` stays
+  within about 20 mm of a seed that `Z0_WIN` holds to 300 mm. The left
+  shifts of the r-phi gain are reached only in `unit/kf`.
 - The model reads `CTRL.EN` only from the configuration written before the
   first event, so `en_traffic` and `en_stub_window` get their expected output
   from the model run on the stimulus cut as the rule says.
 - Fits start and retire in fit-ID order within an event, so a pT sort that
   kept arrival order on a tie of `|QPT|` would also pass `qpt_tie`. Only the
-  model's tests tell the two apart.
+  model's tests and `unit/track_sel` tell the two apart.
 - At the small size only 4 tracks leave per event, so `small_fit_load`
   checks the unsent fits only through the selection, the header flags and
-  `FIT_DROP_CNT`, and it has not been run on the gate-level netlist.
+  `FIT_DROP_CNT`.
 - The gate-level buffer map turns a buffer into a wire, which passes a Z
   where the cell model gives X. No net of the design is tri-state.
-- Verilator applies the non-blocking updates of a task that is called from
-  several places in source order, which hid the back-to-back APB transfers
-  until the bus model drove its pins with blocking assignments. The lane and
-  output bus models do not have the pattern.
+- Verilator 5.052 applies the non-blocking updates of a task called from
+  several places in source order, and fails to elaborate the bench when
+  one `fork` holds more than one APB call. The bus models drive their pins
+  with blocking assignments, and the reset sequences run in a task of
+  their own.
