@@ -197,14 +197,15 @@ violation and no setup or hold slack is negative at either corner
   in its fifth.
 - The platform's global-routing setup leaves 95 % of every layer to the
   router, which then keeps nearly all wires of a datapath piece on Metal2
-  and Metal3 (``mtf_kf_view_state`` 23 % of Metal2, 1.4 % of Metal4). Its
-  first layout was stopped in detailed routing with 18,927 violations after
-  one pass, nearly all Metal2 shorts and spacing faults. The view stages now
-  route with 40 % of Metal2, 60 % of Metal3 and 80 % of the layers above
-  (``syn/fastroute.tcl``). ``mtf_kf_view_numerator`` routed with it in
-  63 minutes, with 1,354 violations part way through its first pass, and
-  ``mtf_kf_view_product`` without it in 144 minutes, from 4,723 violations
-  after its first pass.
+  and Metal3 (``mtf_kf_view_state`` 23 % of Metal2 and 1.4 % of Metal4,
+  ``mtf_rz_filter`` 21 % and 2.1 %). Their first layouts were stopped in
+  detailed routing with 18,927 and 33,346 violations after one pass, nearly
+  all Metal2 shorts and spacing faults. The pieces now route with 40 % of
+  Metal2, 60 % of Metal3 and 80 % of the layers above
+  (``syn/fastroute.tcl``), first given to the view stages alone.
+  ``mtf_kf_view_numerator`` routed with it in 63 minutes, with 1,354
+  violations part way through its first pass, and ``mtf_kf_view_product``
+  without it in 144 minutes, from 4,723 violations after its first pass.
 - A parent laid out with its children as shells has a port on every child
   pin (``mtf_kf_update`` 7,182, ``mtf_rz_filter`` 5,117), so its pins go on
   Metal3 and Metal5 across and Metal2 and Metal4 up. ``mtf_kf_update`` is

@@ -122,11 +122,8 @@ export CORE_UTILIZATION = 28
 export PLACE_DENSITY = 0.48
 export CORE_ASPECT_RATIO = 1
 
-# The view stages of the Kalman update are laid out with less global-routing
-# capacity on Metal2 and Metal3 (see fastroute.tcl).
-ifneq ($(filter mtf_kf_view_%,$(DESIGN_NICKNAME)),)
+# Less global-routing capacity on Metal2 and Metal3 (see fastroute.tcl).
 export FASTROUTE_TCL = $(MTF_ROOT)/syn/fastroute.tcl
-endif
 
 # A parent with its children as shells has a port on every child pin
 # (mtf_rz_filter 5,117, mtf_kf 3,640), more than one layer per edge holds at
