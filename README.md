@@ -241,7 +241,7 @@ piece (80,815 cells before, 13,441 after).
 
 | Piece | Children as port shells | Copies in the small top | Cells after synthesis | Layout |
 |---|---|---|---|---|
-| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | not run |
+| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | first run stopped in detailed routing (33,346 violations after one pass) |
 | `mtf_rz_seed` | none | 16 | 9,706 | pass |
 | `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | not run |
 | `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass on the RTL before the result path change |
@@ -253,7 +253,7 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | `numerator` passes, `_rz` not run |
 | `mtf_kf_view_residual` | none | 4 | 6,899 | pass |
 | `mtf_kf_view_gain` | none | 4 | 30,383 | not run |
-| `mtf_kf_view_state` | none | 4 | 15,219 | not run |
+| `mtf_kf_view_state` | none | 4 | 15,219 | first run stopped in detailed routing (18,927 violations after one pass) |
 
 `make gate` runs the small top's netlist (1,064,169 cells, joined from unit
 netlists) in Icarus from unknown flop values, after the synthesis buffers
@@ -275,11 +275,12 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz` and `mtf_kf_p_ram`
   have no passing layout yet (the pieces table), and `mtf_kf_engine`,
   `mtf_track_sel` and `mtf_stub_fmt` passed on earlier RTL or constraints.
-- The first layout of `mtf_kf_view_state` was stopped in detailed routing
-  with 18,927 violations after one pass and 17,360 part way through the
-  second, nearly all Metal2 shorts and spacing faults, while global routing
-  had left Metal4 and Metal5 almost empty. The view stages now get less
-  global-routing capacity on Metal2 and Metal3 (`syn/fastroute.tcl`).
+- The first layouts of `mtf_kf_view_state` and `mtf_rz_filter` were
+  stopped in detailed routing with 18,927 and 33,346 violations after one
+  pass, nearly all Metal2 shorts and spacing faults, while global routing
+  had left Metal4 and Metal5 almost empty. Every piece now gets less
+  global-routing capacity on Metal2 and Metal3 (`syn/fastroute.tcl`), which
+  no run of these two has used yet.
 - `mtf_stub_fmt` was laid out with its SRAM tiles 0.36 um past a Metal2
   track (217 of 342 pins on a track), because `place_macro` moved them, and
   with the common minimum input delay. `syn/macro_rows.tcl` now places the
