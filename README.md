@@ -213,6 +213,7 @@ corners.
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
 | `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
 | `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
+| `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
 The rows record the RTL and scripts each run used:
@@ -243,7 +244,7 @@ piece (80,815 cells before, 13,441 after).
 |---|---|---|---|---|
 | `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | first run stopped in detailed routing (33,346 violations after one pass) |
 | `mtf_rz_seed` | none | 16 | 9,706 | pass |
-| `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | not run |
+| `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | pass |
 | `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass on the RTL before the result path change |
 | `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | `layer_ram`, `meta_ram` and `x_ram` pass, `p_ram` not run |
 | `mtf_kf_prep` | none | 2 | 7,917 | pass |
@@ -269,12 +270,16 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` fails, because not every unit and piece has passed on this
-  tree. Eight of the ten units and eleven pieces of the other two pass at
-  the small size (the layout table). The parents `mtf_rz_filter` and `mtf_kf`
-  and the stages `mtf_kf_view_gain`, `mtf_kf_view_state`,
-  `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz` and `mtf_kf_p_ram`
-  have no passing layout yet (the pieces table), and `mtf_kf_engine`,
-  `mtf_track_sel` and `mtf_stub_fmt` passed on earlier RTL or constraints.
+  tree. Eight of the ten units, the `mtf_kf` glue and eleven pieces pass at
+  the small size (the layout table). The parent `mtf_rz_filter` and the
+  pieces `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_view_product_rz`,
+  `mtf_kf_view_numerator_rz` and `mtf_kf_p_ram` have no passing layout yet
+  (the pieces table), and `mtf_kf_engine`, `mtf_track_sel` and
+  `mtf_stub_fmt` passed on earlier RTL or constraints.
+- The worst setup path of the `mtf_kf` glue layout is `s_job_tag[0]` to
+  `pend_job_reg`, with +0.27 ns at the slow corner against the assumed
+  3.75 ns input delay, where the join of unit models gave this input
+  +1.21 ns before layout.
 - The first layouts of `mtf_kf_view_state` and `mtf_rz_filter` were
   stopped in detailed routing with 18,927 and 33,346 violations after one
   pass, nearly all Metal2 shorts and spacing faults, while global routing
