@@ -222,9 +222,9 @@ The rows record the RTL and scripts each run used:
   except `mtf_kf_engine`, whose result path changed after its run.
   `mtf_stub_fmt` ran with its tiles where `place_macro` put them and before
   its inputs got a minimum delay of 0.2 ns (see the known issues).
-- `mtf_kf_view_numerator` ran with the Metal2 and Metal3 adjustment of
-  `syn/fastroute.tcl`, which the config now gives every view stage, and
-  `mtf_kf_view_product` without it.
+- Of the pieces, only `mtf_kf_view_numerator` ran with the Metal2 and
+  Metal3 adjustment of `syn/fastroute.tcl`, which the config now gives
+  every piece.
 - `mtf_track_sel` ran on its RTL before the unreached handoff path was
   removed.
 - `mtf_link_rx`, `mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` ran with
