@@ -213,6 +213,7 @@ corners.
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
 | `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
 | `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
+| `mtf_kf_p_ram` (piece of `mtf_kf`) | 21,840 | 405,128 | 1,176 x 1,176 um | +3.89 / +6.91 ns | +0.48 / +0.20 ns | 21,813 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_p_ram` |
 | `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
@@ -246,7 +247,7 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_rz_seed` | none | 16 | 9,706 | pass |
 | `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | pass |
 | `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass on the RTL before the result path change |
-| `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | `layer_ram`, `meta_ram` and `x_ram` pass, `p_ram` not run |
+| `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | pass |
 | `mtf_kf_prep` | none | 2 | 7,917 | pass |
 | `mtf_kf_recip` | none | 5 | 5,948 | pass |
 | `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 | pass in the third run |
@@ -270,10 +271,10 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` fails, because not every unit and piece has passed on this
-  tree. Eight of the ten units, the `mtf_kf` glue and eleven pieces pass at
+  tree. Eight of the ten units, the `mtf_kf` glue and twelve pieces pass at
   the small size (the layout table). The parent `mtf_rz_filter` and the
-  pieces `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_view_product_rz`,
-  `mtf_kf_view_numerator_rz` and `mtf_kf_p_ram` have no passing layout yet
+  pieces `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_view_product_rz`
+  and `mtf_kf_view_numerator_rz` have no passing layout yet
   (the pieces table), and `mtf_kf_engine`, `mtf_track_sel` and
   `mtf_stub_fmt` passed on earlier RTL or constraints.
 - The worst setup path of the `mtf_kf` glue layout is `s_job_tag[0]` to
