@@ -45,7 +45,8 @@ buffers with its own repair.
   (``step_reg`` to ``build_shift_reg``), and that of ``mtf_rz_filter`` is the
   slope product.
 - The figures of ``mtf_kf`` were measured before the Kalman update was split
-  into its stage modules. The split keeps the logic, but the unit has not
+  into its stage modules and before the engine result path was changed (see
+  `Timing between units`_). The split keeps the logic, but the unit has not
   been synthesized again at full size since.
 - ``mtf_track_sel`` was synthesized again after its unreached handoff path
   was removed, with one core (``SYNTH_CORES=1``) on a loaded machine in
@@ -134,9 +135,10 @@ The top has been timed at the small size only. The figures below are from
   because the flops of ``mtf_link_rx`` and ``mtf_regs`` reach them from
   0.23 ns. Every input of ``mtf_stub_fmt`` now has a minimum delay of
   0.2 ns, and the join meets hold at both corners.
-- The hold slack between units is at most 0.17 ns at the fast corner with
-  an ideal clock, so the skew between the clock trees of two units must stay
-  below that. No clock tree of the top has been built.
+- The hold slack between units is at most 0.09 ns at the slow corner and
+  0.17 ns at the fast corner with an ideal clock, so the skew between the
+  clock trees of two units must stay below that. No clock tree of the top
+  has been built.
 - No unit input has logic at both ends of its worst path (3,024 part input
   pins).
 
@@ -163,18 +165,19 @@ The full-size join also had -256.73 ns from ``pend_rd_reg`` into
 been run at full size since, so there is no full-size ``mtf_kf`` model fit
 for timing the top. The only other full-size models are those of ``mtf_regs`` and
 ``mtf_ht_readout``, and a two-cell netlist of them gave +6.00 ns on
-``cfg_r_nom``.
+``cfg_r_nom``. We have not built the full-size models of the other units,
+because synthesis of the larger units takes hours each.
 
-The result output of an engine (``res_data``) still has logic on both sides of
-the piece boundary. It leaves the last format stage through the q/pT shift by
-``qpt_shift`` and the field saturation, and the ``mtf_kf`` glue merges the
-engine results before its result register. The engine's own run gives
-+2.24 ns on ``qpt_shift`` to ``res_data`` against the assumed delays at full
-size. The join does not list it because its endpoint is a glue flop, not a
-part pin. It has not been changed. Shifting and saturating ahead of the
-second format register would keep the latency, because ``qpt_shift`` only
-changes with the configuration, but that stage has not been timed with the
-added logic.
+The result output of an engine (``res_data``) now leaves its second format
+register with no logic after it. The unit passes ``-yK`` scaled so that every
+engine rounds ``QPT`` at one fixed bit (``doc/architecture.rst``, Track
+fields), so the q/pT shift by ``qpt_shift`` and the field saturation no
+longer follow that register. Before the change the result had logic on both
+sides of the piece boundary, and the engine's own run gave +2.24 ns on
+``qpt_shift`` to ``res_data`` against the assumed delays at full size. The
+join did not list that path, because its endpoint is a glue flop, not a part
+pin. The engine figures of the README synthesis table and of its layout
+predate the change.
 
 Layout
 ------
@@ -183,7 +186,8 @@ Layout
 top is far past what routes here, because its two Kalman engines hold most of
 its cells. A unit passes when every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner
-(``syn/check_layout.py``).
+(``syn/check_layout.py``). The check reports slew and capacitance
+violations but does not count them.
 
 - Antenna diodes are added with a 30 % ratio margin after global routing
   (``syn/antenna.tcl``). Without the margin the router's own antenna repair
@@ -223,7 +227,10 @@ violation and no setup or hold slack is negative at either corner
   the most signal pins, 0.25 um and 225 of 342 for this tile. The tiles are
   placed through the database, because ``place_macro`` moves a tile until
   one pin is centred on a track. With ``place_macro`` the tiles ended
-  0.36 um past a track (217 pins).
+  0.36 um past a track (217 pins). The layout in the README table was made
+  that way and with the common 0.5 ns minimum input delay, so neither the
+  placement of the script nor the 0.2 ns delay has been laid out yet. It
+  also has 18 slew and 13 capacitance violations of at most 0.14 ns.
 - At full size ``mtf_stub_buf`` has a floorplan of its own. Each lane's five
   256x16 tiles form one row, and the twelve rows face in pairs across six
   logic bands, so the slot counts and write address of a lane sit between
@@ -287,6 +294,23 @@ path inside the unit.
   the floorplan database stopped with a segmentation fault while it read the
   pins above the top routing layer.
 
+The README table gives the result of every run. Its times are wall times on
+the shared machine, with two layouts and other jobs running. Not every run
+used the RTL and scripts of this tree:
+
+- ``mtf_out``, ``mtf_ht``, ``mtf_stub_fmt`` and the pieces ran on this
+  tree's RTL, except ``mtf_kf_engine``, whose result path changed after its
+  run (see `Timing between units`_). ``mtf_stub_fmt`` ran with the tile
+  placement and input delay given above.
+- Of the pieces, only ``mtf_kf_view_numerator`` ran with the Metal2 and
+  Metal3 limits of ``syn/fastroute.tcl``, which the config now gives every
+  piece.
+- ``mtf_track_sel`` ran on its RTL before the unreached handoff path was
+  removed.
+- ``mtf_link_rx``, ``mtf_stub_buf``, ``mtf_stub_collect`` and ``mtf_regs``
+  ran with an earlier config, before the antenna margin and the lower
+  densities. Their RTL has not changed since.
+
 Units in pieces
 ~~~~~~~~~~~~~~~
 
@@ -330,8 +354,8 @@ and reports.
   synthesis, and 40,014 of them were ``sg13g2_buf_1`` that ABC had put on
   nearly every flop's D and Q pin (most of the 8,988 flops are RAM words) and
   in chains behind them. We have not found why. The RAMs synthesized alone
-  carry almost none (486 in the largest), so the engine and its four RAMs now
-  come to 45,832 cells.
+  carry almost none (486 in the largest), so the engine and its four RAMs
+  came to 45,832 cells, 13,441 of them in the engine.
 - The flow's ``REMOVE_ABC_BUFFERS`` was not used. It is deprecated, and it
   only removes the buffers at the floorplan, so the synthesized netlist
   would still hold them.

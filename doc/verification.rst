@@ -133,6 +133,12 @@ The bench is made of plain SystemVerilog modules and classes:
      - Register map, output field positions, file parsing, and a slot timer
        that follows the lane transfers.
 
+The bus models drive their pins with blocking assignments, and the reset
+sequences run in a task of their own. Both work around Verilator 5.052,
+which applies the non-blocking updates of a task called from several places
+in source order and fails to elaborate the bench when one ``fork`` holds
+more than one APB call.
+
 A case runs as follows. Both resets are held low for 8 cycles while every
 flop starts from a random value (``+verilator+rand+reset+2`` from the
 Makefile). The ``C`` lines are written through APB, and every write is
@@ -304,6 +310,16 @@ This runs the model on ``build/mu.hex``, the bench writes
 ``build/mu_tracks.out``, and ``model/compare.py build/mu.hex
 build/mu_tracks.out --double --print-misses`` scores the received tracks.
 
+The accuracy and efficiency figures of the README come from two such runs,
+the 2,000 events above and 10,000 single muons without noise
+(``--events 10000 --seed 11 --noise 0``). Both ran the bench binary that
+``make test`` builds, with the arguments of its ``fit_accuracy`` rule, and
+then ``model/compare.py``. The 10,000-muon run needs ``RUN_TIMEOUT=2400`` on
+a loaded machine. Both runs were repeated after the Kalman update was split
+into its stage modules, and the 2,000-event run also after the unreached
+handoff path of the track selection was removed. They gave the same figures
+and 0 differences against the model.
+
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -339,7 +355,8 @@ are not sent are checked only through the selection, the header flags and
 ``FIT_DROP_CNT``. The same 208 events also pass in Icarus on the RTL from
 unknown flop values, with 1,248 output beats equal to the model's in 184 s
 (``make gate-rtl/tb_gate_case GATE_CASE=small_fit_load GATE_EVENTS=208``).
-They have not been run on the netlist.
+On the netlist only the first three events have been run (see
+`Gate level`_).
 
 Gate level
 ~~~~~~~~~~
@@ -424,6 +441,12 @@ With all three changes, ``make gate`` passes on the joined small-top netlist
 module text after buffer removal, against 688,539 before). ``tb_gate`` keeps
 every control output known, and ``tb_gate_case`` gives its 17 output beats
 equal to the model's in 503 s of Icarus after a 189 s compile.
+
+Those figures are from an earlier netlist. On the current RTL the joined
+netlist holds 1,064,169 cells. ``tb_gate`` passes on it, and
+``tb_gate_case`` passes with the output beats of three events equal to the
+model's, for ``small_full_load`` (``make gate``) and for ``small_fit_load``
+(18 beats, ``make gate/tb_gate_case GATE_CASE=small_fit_load``).
 
 Test plan
 ---------
@@ -520,7 +543,9 @@ calendar's starts oldest first, wait in the 16-entry FIFO and are dropped
 by the overflow and deadline rules of the architecture notes. The jobs
 of an event that are still waiting after the choice in
 ``S_F + T_FIT_DEADLINE - 1`` leave the FIFO before that cycle's arriving
-jobs are written, as in the ``kf`` unit bench. Only the
+jobs are written, as in the ``kf`` unit bench, and a candidate without a
+job keeps its arrival cycle. The specification leaves both points open,
+and the model takes these readings. Only the
 started jobs are fitted, and their count, the header's ``FIT_DROP`` and
 ``FIT_DROP_CNT`` follow from this schedule. The model does not know the
 calendar phase of the first slot, because the stimulus gives cycles from
@@ -1385,8 +1410,9 @@ the shared 8-core build machine, one proof after the other, while other jobs
 held the load at 18 to 23. A task then gets less than a whole core (the
 ``stall`` task of ``out_frames`` used 2.5 minutes of CPU in 4.7 minutes).
 ``kf_retire`` and ``ht_readout_once`` were run twice, and the table gives
-both times. The four unit proofs took 12.3 minutes one after the other with
-the shorter times. Their CPU times are 0.2 minutes for ``stub_buf_banks``,
+both times. Later runs of ``kf_retire`` took 4 to 5.4 minutes. The four
+unit proofs took 12.3 minutes one after the other with the shorter times.
+Their CPU times are 0.2 minutes for ``stub_buf_banks``,
 7.1 to 8.9 for ``kf_retire`` (three tasks), 3.6 to 4.5 for
 ``ht_readout_once`` and 8.2 for ``out_frames`` (two tasks). They were not
 run together under ``make -j``.
@@ -2397,6 +2423,10 @@ the 30-minute aim on the loaded machine:
    * - ``formal``, beside the others, one proof at a time
      - 3,119 s
      - all 15 proofs passed
+
+That run was made on a clean clone before the layout figures of the README
+and the Metal2 and Metal3 limits of ``syn/fastroute.tcl`` were added, and
+CI runs neither.
 
 A run pinned to two cores (``taskset -c 6,7``) on an earlier commit of this
 tree, with the same load from other jobs on the other cores, took

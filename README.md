@@ -30,30 +30,29 @@ block through `sw/mtf_regs.h`.
 
 ## Features
 
-- Twelve AXI4-Stream lanes that never stall, a 36-cycle slot timer locked by
-  the first header, header windows of plus or minus 8 cycles, majority event
-  and bunch IDs, CRC-16 (CCITT polynomial), and every lane error turned into a
-  flagged empty lane.
-- Geometry lookup from 16 lane-owned banks of 64 entries, conversion to
-  sector-local phi, r and z, and a bend window in q/pT.
-- Triple-buffered stub store, a double-buffered 32 x 64 Hough array of 12-bit
-  lane masks voted by running sums, and a readout that ranks every kept cell
-  into 24 candidates.
-- Stub collection with lists of 4 stubs per layer, an r-z filter that keeps
-  two combinations per candidate, and eight Kalman engines started on a fixed
-  calendar, so 48 six-layer fits every 36 cycles start with no loss.
-- Track selection with a chi-square cut, pairwise duplicate removal, phi0
+- Twelve AXI4-Stream lanes that never stall, with a 36-cycle slot timer
+  locked by the first header, header windows of plus or minus 8 cycles,
+  majority event and bunch IDs and a CRC-16 (CCITT polynomial). Every lane
+  error turns the lane into a flagged empty lane.
+- Geometry lookup from 16 lane-owned banks of 64 entries into sector-local
+  phi, r and z, with a bend window in q/pT.
+- A triple-buffered stub store, a double-buffered 32 x 64 Hough array of
+  12-bit lane masks voted by running sums, and a readout that ranks every
+  kept cell into 24 candidates.
+- Stub lists of 4 stubs per layer, an r-z filter that keeps two combinations
+  per candidate, and eight Kalman engines on a fixed start calendar, which
+  start 48 six-layer fits every 36 cycles with no loss.
+- Track selection by chi-square cut, pairwise duplicate removal, phi0
   ownership and a pT sort, and an output with a fixed header time,
   truncation under back-pressure and an abort trailer after a reset.
-- APB4 register file with table windows, counters, W1C status and an
+- An APB4 register file with table windows, counters, W1C status and an
   interrupt.
 - A small configuration (`MTF_SMALL`, file list `rtl/mtf_top_small.f`) of
   2 lanes, one per layer, a 4 x 8 array, 4 candidates and 2 engines, which
   runs the whole chain for the proofs and the layout.
 - A bound assertion on every two-port RAM that no read and write of one
-  address fall in the same cycle, and a contract on the event markers of
-  every unit on the event path, proven on the unit and bound into every
-  simulation.
+  address fall in the same cycle, and an event-marker contract on every unit
+  of the event path, proven on the unit and bound into every simulation.
 - A NumPy toy detector (`model/toysim.py`), a bit-accurate transaction-level
   model (`model/mtf_model.py`) and a double-precision Kalman fit for
   comparison (`model/compare.py`).
@@ -67,22 +66,14 @@ python3 model/compare.py build/mu.hex build/mu_tracks.out --double --print-misse
 make formal
 ```
 
-The test command that CI runs is `.ci/run`. It checks the tools (Verilator
-with `verilator_coverage`, slang, Yosys with `read_slang`, Python 3 with
-NumPy, SymbiYosys, eqy and the solvers that the proofs name), installs ccache
-if it can, runs `make lint`, `make test`, `make elab`, `make coverage`,
-`make formal` and `make mutants`, and prints `N passed, N failed`. Known
-failures print `KNOWN-FAIL`, do not fail the run and are listed below.
-
-Its last run, on a clean clone of this tree before the layout figures of
-this README and the layer adjustment of `syn/fastroute.tcl` were added
-(neither of which CI runs), took 70 minutes with six jobs (`CI_JOBS=6`)
-beside two layouts and a gate-level run and printed `142 passed, 0 failed`
-with no known failures. Lint took 4 minutes, test 43, elab 13, formal 52
-and mutants 27, partly side by side.
-
-The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
-`make pnr`, `make gate` and `make gate-rtl`.
+CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
+`make elab`, `make coverage`, `make formal` and `make mutants`, and prints
+`N passed, N failed`. Known failures print `KNOWN-FAIL`, do not fail the run
+and are listed under Known issues. The last run printed `142 passed,
+0 failed` with no known failures, in 70 minutes on the loaded machine
+(`doc/verification.rst`, Continuous integration). The targets outside CI are
+`make accuracy`, `make synth`, `make area/<unit>`, `make pnr`, `make gate`
+and `make gate-rtl`.
 
 ## Measured results
 
@@ -105,49 +96,17 @@ requirements'.
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
 | Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,764 of 2,769), 98.4 % of branches (671 of 682), 43 of 43 cover points hit | at least 90 % each | `make coverage` in the last `.ci/run` |
 
-The accuracy and efficiency runs ran the bench binary that `make test`
-builds on this tree, with the arguments of its `fit_accuracy` rule, and then
-`model/compare.py`. The 10,000-muon run needs `RUN_TIMEOUT=2400` on a loaded
-machine. Both runs were repeated after the Kalman update was split into its
-stage modules, and the 2,000-event run also after the track selection
-handoff path was removed. They gave the same figures and 0 differences
-against the model.
-
-Coverage per unit and the points that no test reaches are in
-`doc/verification.rst`.
-
-## Formal proofs
-
-The proofs run at the small configuration (`make formal`). Their
-properties, cuts, invariants and depths are in `doc/verification.rst`. Times
-are wall times on the shared 8-core machine with other jobs running.
-
-| Proof | What | Mode, depth | Result | Measured by |
-|---|---|---|---|---|
-| `stub_buf_banks` | no stub-buffer bank owned by two stages | k-induction 4 | pass | `make formal/stub_buf_banks` |
-| `kf_retire` | every fit issued to an engine retires exactly once | k-induction 3, three tasks, `mtf_kf_update` cut | pass, 4 to 5.4 min | `make formal/kf_retire` |
-| `ht_readout_once` | readout never emits a cell twice | k-induction 36, cell masks cut | pass | `make formal/ht_readout_once` |
-| `contract_mtf_<unit>` | the event markers of one unit: which event, in order, once, at its fixed offset | abc pdr or k-induction 2 to 36 | pass for `stub_fmt`, `stub_buf`, `ht`, `link_rx` (`stream`, `grid`), `stub_collect`, `rz_filter`, `kf`, `track_sel` | `make formal/contract_mtf_<unit>` |
-| `contract_mtf_link_rx_ids` | each close carries the lane 0 header IDs of its slot | k-induction 2, with proven invariants that tie the slot timer, header flags and votes to the grid | pass, 6 s | `make formal/contract_mtf_link_rx_ids` |
-| `contract_mtf_out` | framing (`frame`), header order (`order`), headers owed under any `tready` (`due`), header time and complete frames (`timing`), with a reset in any cycle and the abort trailer after it | abc pdr, then k-induction 1 with proven invariants on the due queue, record FIFO and frame state | pass, 6.1 min | `make formal/contract_mtf_out` |
-| `event_once` | every event leaves exactly once, in order, on time: the chain of contracts with every unit a black box, with a reset of `rst_n` alone or of both reset inputs in any cycle | k-induction 3 | pass, 1.7 min | `make formal/event_once` |
-| `out_frames` | framing and header time of `mtf_out` alone | bmc 272 (`tready` high) and 240 (any `tready`) | pass | `make formal/out_frames` |
-
-## Mutants
-
-`dv/mutants/table.rst` holds 30 deliberate test bugs. `make mutants` plants
-them in a copy of `rtl/` behind a select per row and runs each row's test
-with its select. The product RTL is never changed. Of the 30 rows, 22 are
-killed, 4 are proven equivalent (M01, M30 and M24 with eqy, M24 in the small
-configuration only, and M11 with SymbiYosys under an asserted range of the
-Kalman determinant), 2 are waived with their reasons (M03, M28) and 2 have
-left the table (M22, whose line is gone, and M25, which does not build).
+How the accuracy runs were made is in `doc/verification.rst` (Running), and
+the coverage of each unit and the points that no test reaches are in its
+Coverage section. The proofs (`make formal`) and the mutants (`make
+mutants`) are described in its Formal and Mutants sections.
 
 ## Synthesis
 
-Synthesis for IHP SG13G2 at 80 MHz at full size (`make synth
-SYNTH_TOP=<unit>`, slow corner, data pins timed before placement). The
-method and the worst paths are in `doc/implementation.rst`.
+Every unit is synthesized for IHP SG13G2 at 80 MHz at full size (`make
+synth SYNTH_TOP=<unit>`), and its data pins are timed at the slow corner
+before placement. The method and the worst paths are in
+`doc/implementation.rst` (Synthesis).
 
 | Unit | Cells | Flip-flops | Area (um^2) | SRAM macros | Worst reg-to-reg slack | Measured by |
 |---|---|---|---|---|---|---|
@@ -165,11 +124,11 @@ method and the worst paths are in `doc/implementation.rst`.
 
 ## Timing between units
 
-The top glue was timed with every unit as its extracted timing model, at the
-small size only (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`, ideal
-clock, setup at the slow corner and hold at both). Each model is written
-after the unit's electrical and hold repair, and the models of `mtf_kf` and
-`mtf_ht` from their repaired glue. The run passes.
+The top glue was timed at the small size only, with every unit as its timing
+model (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`, ideal clock, setup
+at the slow corner and hold at both), and the run passes. The models and
+what they leave out are described in `doc/implementation.rst` (Timing
+between units).
 
 | Check | Worst slack | Path |
 |---|---|---|
@@ -179,19 +138,12 @@ after the unit's electrical and hold repair, and the models of `mtf_kf` and
 | Setup into `mtf_ht`, `cfg_r_nom` | +6.15 ns | `u_regs/cfg_r_nom[1]` |
 | Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +0.42 ns fast, +0.53 ns slow | `u_regs/geo_wdata[0]` |
 
-No input of a unit has logic at both ends of its worst path (3,024 pins).
-The engine result of `mtf_kf_engine` now leaves its second format register
-with no logic after it, because the unit scales -yK so that every engine
-rounds q/pT at one fixed bit.
-
 ## Layout
 
-`make pnr` lays out each unit at the small configuration (`MTF_SMALL`) from
-the one `syn/config.mk` and `syn/constraint.sdc`, and the two largest units
-in pieces of at most about 45,000 cells along their module hierarchy. A unit
-or piece passes when every net is routed, the router reports no DRC
-violation and no setup or hold slack is negative at the slow and fast
-corners.
+`make pnr` lays out every unit at the small configuration, with
+`mtf_rz_filter` and `mtf_kf` in pieces. The pass criteria, the RTL and
+scripts that each run used and the run times are in
+`doc/implementation.rst` (Layout).
 
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -217,29 +169,9 @@ corners.
 | `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
 
-The rows record the RTL and scripts each run used:
-
-- `mtf_out`, `mtf_ht`, the pieces and `mtf_stub_fmt` ran on this tree's RTL
-  except `mtf_kf_engine`, whose result path changed after its run.
-  `mtf_stub_fmt` ran with its tiles where `place_macro` put them and before
-  its inputs got a minimum delay of 0.2 ns (see the known issues).
-- Of the pieces, only `mtf_kf_view_numerator` ran with the Metal2 and
-  Metal3 adjustment of `syn/fastroute.tcl`, which the config now gives
-  every piece.
-- `mtf_track_sel` ran on its RTL before the unreached handoff path was
-  removed.
-- `mtf_link_rx`, `mtf_stub_buf`, `mtf_stub_collect` and `mtf_regs` ran with
-  an earlier config, before the antenna margin and the lower densities, and
-  their RTL has not changed since.
-
-Times are wall times on the shared machine, with two layouts and other jobs
-running. The method is in `doc/implementation.rst`.
-
-The pieces and their cells after synthesis (`make pnr/<piece>
-PNR_STAGE=synth`). A parent is synthesized with its children as port
-shells. The engine's four flop RAMs are pieces of their own, because
-synthesis put about 40,000 buffers on their read nets inside the engine
-piece (80,815 cells before, 13,441 after).
+Cells after synthesis of each piece are from `make pnr/<piece>
+PNR_STAGE=synth`, with the children of a parent as port shells
+(`doc/implementation.rst`, Units in pieces).
 
 | Piece | Children as port shells | Copies in the small top | Cells after synthesis | Layout |
 |---|---|---|---|---|
@@ -257,14 +189,6 @@ piece (80,815 cells before, 13,441 after).
 | `mtf_kf_view_gain` | none | 4 | 30,383 | not run |
 | `mtf_kf_view_state` | none | 4 | 15,219 | first run stopped in detailed routing (18,927 violations after one pass) |
 
-`make gate` runs the small top's netlist (1,064,169 cells, joined from unit
-netlists) in Icarus from unknown flop values, after the synthesis buffers
-are mapped to plain connections in Yosys. On this tree's RTL `gate/tb_gate`
-passes (every control output known after reset), and `gate/tb_gate_case`
-passes with the output beats of three events equal to the model's, for
-`small_full_load` (`make gate`) and `small_fit_load` (18 beats, `make
-gate/tb_gate_case GATE_CASE=small_fit_load`).
-
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with
@@ -272,78 +196,71 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` fails, because not every unit and piece has passed on this
   tree. Eight of the ten units, the `mtf_kf` glue and twelve pieces pass at
-  the small size (the layout table). The parent `mtf_rz_filter` and the
-  pieces `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_view_product_rz`
-  and `mtf_kf_view_numerator_rz` have no passing layout yet
-  (the pieces table), and `mtf_kf_engine`, `mtf_track_sel` and
-  `mtf_stub_fmt` passed on earlier RTL or constraints.
-- The worst setup path of the `mtf_kf` glue layout is `s_job_tag[0]` to
-  `pend_job_reg`, with +0.27 ns at the slow corner against the assumed
-  3.75 ns input delay, where the join of unit models gave this input
-  +1.21 ns before layout.
-- The first layouts of `mtf_kf_view_state` and `mtf_rz_filter` were
-  stopped in detailed routing with 18,927 and 33,346 violations after one
-  pass, nearly all Metal2 shorts and spacing faults, while global routing
-  had left Metal4 and Metal5 almost empty. Every piece now gets less
-  global-routing capacity on Metal2 and Metal3 (`syn/fastroute.tcl`), which
-  no run of these two has used yet.
+  the small size, but `mtf_rz_filter`, `mtf_kf_view_gain`,
+  `mtf_kf_view_state`, `mtf_kf_view_product_rz` and
+  `mtf_kf_view_numerator_rz` have no passing layout, and `mtf_kf_engine`,
+  `mtf_track_sel` and `mtf_stub_fmt` passed on earlier RTL or constraints.
+- The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
+  from `s_job_tag[0]` to `pend_job_reg` against the assumed 3.75 ns input
+  delay (`make pnr/mtf_kf`), where the join of unit models gave this input
+  +1.21 ns before layout (`make build/synth_small/mtf_kf/model_slow.lib
+  SYNTH_SIZE=small`).
+- The first layouts of `mtf_kf_view_state` and `mtf_rz_filter` were stopped
+  in detailed routing with 18,927 and 33,346 violations after one pass
+  (`make pnr/mtf_kf_view_state`, `make pnr/mtf_rz_filter`), and no run of
+  either has used the Metal2 and Metal3 limits of `syn/fastroute.tcl` yet.
 - `mtf_stub_fmt` was laid out with its SRAM tiles 0.36 um past a Metal2
-  track (217 of 342 pins on a track), because `place_macro` moved them, and
-  with the common minimum input delay. `syn/macro_rows.tcl` now places the
-  tiles at 0.25 um (225 pins) and its inputs have a minimum delay of 0.2 ns.
-  Neither has been laid out. Its layout also has 18 slew and 13 capacitance
-  violations of at most 0.14 ns, which the pass criteria do not count.
+  track (217 of 342 pins on a track) and the common minimum input delay
+  (`make pnr/mtf_stub_fmt`), so the tile placement of `syn/macro_rows.tcl`
+  (0.25 um, 225 pins) and its 0.2 ns minimum input delay have not been laid
+  out. Its layout also has 18 slew and 13 capacitance violations of at most
+  0.14 ns, which the pass criteria do not count.
 - `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns,
-  because repair after clock-tree synthesis reached its buffer cap with every
-  hold slack already above +0.118 ns.
-- `mtf_stub_buf` at full size misses hold after clock-tree synthesis in both
-  attempts, -0.835 ns with its tiles in one column and, with each lane's
-  tiles in a row beside its logic, -0.008 ns after repair stopped at its cap
-  of 3,838 buffers (`make pnr/mtf_stub_buf PNR_SIZE=full PNR_STAGE=cts`).
-  The worst endpoint is a macro data pin fed from `s_fs_stub`, which the
-  constraint launches 0.5 ns after an ideal clock while the macros see the
-  whole clock tree. A write register in RTL moved the miss to the register
-  and was not kept. The fix we expect is an input constraint that includes
-  the launching unit's clock insertion delay.
+  because repair after clock-tree synthesis reached its buffer cap with
+  every hold slack already above +0.118 ns (`make pnr/mtf_kf_update`).
+- `mtf_stub_buf` at full size misses hold after clock-tree synthesis, with
+  a worst slack of -0.835 ns with its tiles in one column and of -0.008 ns
+  with each lane's tiles in a row, where repair stopped at its cap of 3,838
+  buffers (`make pnr/mtf_stub_buf PNR_SIZE=full PNR_STAGE=cts`). The input
+  constraint launches `s_fs_stub` 0.5 ns after an ideal clock while the
+  macros see the whole clock tree.
 - Units other than `mtf_stub_fmt` keep a minimum input delay of 0.5 ns,
-  while their neighbours' flops reach them from 0.23 ns. The top join meets
-  hold on all their inputs with no repair, but their layouts repair hold
-  against the later arrival.
+  while their neighbours' flops reach them from 0.23 ns, so their layouts
+  repair hold against a later arrival than the top gives them.
 - The paths between units are timed at the small size only, with an ideal
-  clock and no wires. Hold between units has +0.09 ns at the slow corner
-  and +0.17 ns at the fast one, which is the skew the top clock tree may
-  have. The full-size unit models are not built, because synthesis of the
-  larger units takes hours each.
+  clock and no wires, and their hold slack of +0.09 ns at the slow corner
+  and +0.17 ns at the fast one (`make synth SYNTH_TOP=mtf_top
+  SYNTH_SIZE=small`) is the skew that the top clock tree may have.
+  Full-size unit models are not built, because synthesis of the larger
+  units takes hours each.
 - The synthesis figures of `mtf_kf` were measured before the split of the
   Kalman update and before the engine result path change.
 - `.ci/run` took 70 minutes on the loaded machine, against the aim of half
   an hour.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
-  lane 0 wins every vote. At 12 lanes the bound checker compares them with
-  lane 0 only where every header of the window agrees.
-- Between resets, `event_once` keeps the slot timer locked, and no formal
+  lane 0 wins every vote, and at 12 lanes the bound checker compares them
+  with lane 0 only where every header of the window agrees.
+- Between resets `event_once` keeps the slot timer locked, and no formal
   run reaches an abort trailer, which needs about 460 cycles from reset.
-  Simulation sends one (`reset_mid_frame`, `reset_dp`, `reset_apb_mid_frame`).
-- The header's DROPPED count saturates at 255, so after 256 or more events
-  dropped in a row the next header's tag is not the last one plus one plus
-  DROPPED. The order properties make an exception at 255.
+  Simulation sends one (`reset_mid_frame`, `reset_dp`,
+  `reset_apb_mid_frame`).
+- The header's `DROPPED` count saturates at 255, so after 256 or more
+  events dropped in a row the next header's tag is not the last one plus
+  one plus `DROPPED`, and the order properties make an exception at 255.
 - M11 is proven equivalent only under the assumed range of the stored
-  determinant D (at most 1.5 times its seed), which every simulation asserts
-  (`a_d_range`) and no proof covers.
+  determinant D (at most 1.5 times its seed), which every simulation
+  asserts (`a_d_range`) and no proof covers.
 - M24 is proven equivalent in the small configuration only, because at full
   size the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
   `dv/mutants/draw.py` on the committed files does not give them again.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
-  gated by `rst_n`, so that no port takes or offers a transfer in reset.
-  They are not driven straight from a flop, and `rst_n` to `m_axis_tvalid`
-  is the worst setup path of the `mtf_out` layout.
+  gated by `rst_n` so that no port takes or offers a transfer in reset.
+  Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` is the
+  worst setup path of the `mtf_out` layout (`make pnr/mtf_out`).
 - No legal stimulus drops a fit, so a set `FIT_DROP` is checked against the
-  RTL only in `unit/kf`. The model derives fit starts and drops from the
-  start calendar with two readings the specification leaves open (a
-  candidate without a job keeps its arrival cycle, and jobs past their
-  deadline leave the FIFO before that cycle's arrivals), and it runs every
-  calendar phase, because the bench does not give it the first slot's phase.
+  RTL only in `unit/kf`, and the model's fit schedule rests on two readings
+  that the specification leaves open (`doc/verification.rst`, Test plan).
 - After a reset in mid-traffic the bench leaves open what the specification
   leaves open: the cycle in which the ports close, the cycle of the abort
   trailer after reset, and the counts of a cut event.
@@ -352,18 +269,15 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   reset, which the specification does not state. No reset case exercises
   either rule.
 - Of the four track fields only `COT` saturates in a sent track with the
-  default geometry (`kf_sat_cot_edge`, whose outer stubs lie on the barrel
-  at the track's phi rather than on one helix). A saturated `PHI0` is
-  outside the owned bins, a fit leaves its Hough column by about 3 columns
-  while `QPT` reaches 16 columns past the array, and a fitted `Z0` stays
-  within about 20 mm of a seed that `Z0_WIN` holds to 300 mm. The left
-  shifts of the r-phi gain are reached only in `unit/kf`.
+  default geometry (`kf_sat_cot_edge`), and the left shifts of the r-phi
+  gain are reached only in `unit/kf`. The reasons are in
+  `doc/verification.rst` (Test plan and Coverage).
 - The model reads `CTRL.EN` only from the configuration written before the
-  first event, so `en_traffic` and `en_stub_window` get their expected output
-  from the model run on the stimulus cut as the rule says.
+  first event, so `en_traffic` and `en_stub_window` get their expected
+  output from the model run on the stimulus cut as the rule says.
 - Fits start and retire in fit-ID order within an event, so a pT sort that
-  kept arrival order on a tie of `|QPT|` would also pass `qpt_tie`. Only the
-  model's tests and `unit/track_sel` tell the two apart.
+  kept arrival order on a tie of `|QPT|` would also pass `qpt_tie`, and
+  only the model's tests and `unit/track_sel` tell the two apart.
 - At the small size only 4 tracks leave per event, so `small_fit_load`
   checks the unsent fits only through the selection, the header flags and
   `FIT_DROP_CNT`.
@@ -371,6 +285,5 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   where the cell model gives X. No net of the design is tri-state.
 - Verilator 5.052 applies the non-blocking updates of a task called from
   several places in source order, and fails to elaborate the bench when
-  one `fork` holds more than one APB call. The bus models drive their pins
-  with blocking assignments, and the reset sequences run in a task of
-  their own.
+  one `fork` holds more than one APB call. The bench works around both
+  (`doc/verification.rst`, Testbench).
