@@ -24,6 +24,15 @@ on inputs and 0.2 ns on outputs.
   their inputs before any layout repair.
 - At the top the reset ports only assert the synchronizers, so they are false
   paths there. Inside a unit the reset is an ordinary synchronous input.
+- The full-size layout of ``mtf_stub_buf`` times its ports against a
+  virtual clock ``clk_io`` with a source latency of 0.8 ns
+  (``MTF_IO_CLOCK_LATENCY`` in ``syn/config.mk``), and ``clk`` gets the same
+  figure as ideal latency. In the top the flops on the far side of its ports
+  sit at the end of a clock tree balanced with the unit's own, so they are
+  clocked about as late as the unit's macros. The port delays stay as above.
+  A network latency would be lost, because clock-tree synthesis marks every
+  clock propagated, the virtual one too. Synthesis and every other unit and
+  piece keep ``clk`` as the reference, with no latency.
 
 Synthesis
 ---------
@@ -250,12 +259,35 @@ the ideal-clock hold miss from the inputs to the register (-0.175 ns at
 ``A_DIN``, -0.149 ns at ``A_ADDR``, 1,578 endpoints below zero against 116),
 and the register's own inputs would still be launched 0.5 ns after an ideal
 clock while their flops see the clock tree. The cause is the input
-constraint, which gives the launching unit no clock insertion delay. We
-expect the fix to be a minimum input delay (or a virtual clock latency) that
-includes the insertion delay of the launching unit, checked by another run
-to clock-tree synthesis. The -0.083 ns that synthesis showed into a macro
-address pin is on the read address (``B_ADDR``) from ``read_slot_reg``, a
-path inside the unit.
+constraint, which gave the launching unit no clock insertion delay. The
+-0.083 ns that synthesis showed into a macro address pin is on the read
+address (``B_ADDR``) from ``read_slot_reg``, a path inside the unit.
+
+The ports are now timed against the 0.8 ns clock of the constraints above.
+The figure is a lower bound less a skew allowance:
+
+- The fastest buffered wire from the clock port to the farthest macro clock
+  pin, 3,509 um away, takes 0.97 ns at the fast corner and 1.56 ns at the
+  slow corner (``make clock_reach`` on the full-size floorplan, with the
+  platform's clock wire RC and buffers of strength 4 to 16). A tree that
+  reaches that pin has at least this insertion delay, because fanout and
+  balancing only add to it. Inverters and the routed wire RC were not
+  tried.
+- 0.17 ns is taken off the fast figure for the skew the top tree may have
+  between units.
+
+One figure serves both corners. Input hold and output setup are therefore
+checked pessimistically, and input setup and output hold optimistically, by
+the tree's latency above 0.8 ns (at least 0.76 ns at the slow corner).
+Before clock-tree synthesis every slack is the one of a zero latency,
+because ``clk`` is delayed by the same figure. ``report_checks`` on the
+floorplan database gives an arrival of 1.30 ns at ``A_DIN`` for the hold
+check from ``s_fs_stub[0]``, 0.8 ns of latency and 0.5 ns of input delay.
+The next run to clock-tree synthesis (``make pnr/mtf_stub_buf
+PNR_SIZE=full PNR_STAGE=cts``) is meant to show hold met at the macro data
+pins. Its timing report shows the clock latency at the macro clock pins,
+which must be at least 0.8 ns at the fast corner, or the figure must come
+down to it.
 
 .. list-table::
    :header-rows: 1

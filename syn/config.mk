@@ -106,6 +106,19 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude left:1814-2108 -exclude left:2297-2592 -exclude left:2781-2960 \
   -exclude right:0-175 -exclude right:364-658 -exclude right:847-1142 -exclude right:1331-1625 \
   -exclude right:1814-2108 -exclude right:2297-2592 -exclude right:2781-2960
+
+# CLOCK INSERTION
+# In the top the flops that drive and take the ports sit at the end of a
+# clock tree balanced with this one, so the ports are timed against a clock
+# 0.8 ns after the clock port (see constraint.sdc). The fastest buffered wire
+# from the clock port to the farthest macro clock pin takes 0.97 ns at the
+# fast corner (make clock_reach), a lower bound for the tree, and the 0.17 ns
+# below that is the skew the top tree may have between units. Only
+# the layout gets it, because synthesis writes its unit models for a top
+# timed with an ideal clock.
+ifeq ($(MTF_LAYOUT),1)
+export MTF_IO_CLOCK_LATENCY = 0.8
+endif
 else ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_ht-small)
 # The readout's window and rank logic is dense in wires. At the common density
 # detailed routing still had thousands of violations after three passes.

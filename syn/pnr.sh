@@ -31,7 +31,7 @@ fail() {
 orfs() {
   MTF_SHELLS="$shells" make -j1 -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$design" DESIGN_NICKNAME="$top" \
-    MTF_FILE_LIST="$root/$list" MTF_SIZE="$size" WORK_HOME="$root/$work" \
+    MTF_FILE_LIST="$root/$list" MTF_SIZE="$size" MTF_LAYOUT=1 WORK_HOME="$root/$work" \
     NUM_CORES="${NUM_CORES:-4}" \
     ${params:+VERILOG_TOP_PARAMS="${params//=/ }"} \
     ${shells:+SYNTH_CANONICALIZE_TCL="$root/syn/shells.tcl"} "$@"
