@@ -465,17 +465,6 @@ pnr/%:
 	  PNR_STAGE=$(PNR_STAGE) PNR_DESIGN=$(or $(PNR_DESIGN.$*),$*) PNR_PARAMS="$(PNR_PARAMS.$*)" \
 	  PNR_SHELLS="$(PNR_SHELLS.$*)" syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
 
-# CLOCK REACH
-# The fastest buffered wire from the clock port of mtf_stub_buf to its
-# farthest macro clock pin, on the floorplan of "make pnr/mtf_stub_buf
-# PNR_SIZE=full PNR_STAGE=floorplan". It bounds the unit's clock insertion
-# delay from below (MTF_IO_CLOCK_LATENCY in syn/config.mk).
-.PHONY: clock_reach
-clock_reach:
-	$(PYTHON) syn/clock_reach.py \
-	  $(PNR_BUILD)/mtf_stub_buf/results/ihp-sg13g2/mtf_stub_buf/base/2_floorplan.odb \
-	  syn/stub_buf_pins.tcl
-
 # GATE
 # Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:
 # the routed one of make pnr when it exists, otherwise a synthesized one, which

@@ -271,30 +271,20 @@ constraint, which gave the launching unit no clock insertion delay. The
 address (``B_ADDR``) from ``read_slot_reg``, a path inside the unit.
 
 The ports are now timed against the 0.8 ns clock of the constraints above.
-The figure is a lower bound less a skew allowance:
-
-- The fastest buffered wire from the clock port to the farthest macro clock
-  pin, 3,509 um away, takes 0.97 ns at the fast corner and 1.56 ns at the
-  slow corner (``make clock_reach`` on the full-size floorplan, with the
-  platform's clock wire RC and buffers of strength 4 to 16). A tree that
-  reaches that pin has at least this insertion delay, because fanout and
-  balancing only add to it. Inverters and the routed wire RC were not
-  tried.
-- 0.17 ns is taken off the fast figure for the skew the top tree may have
-  between units.
+The figure is a budget for the insertion delay of the top clock tree at the
+unit's ports. The unit's own tree must reach macros up to the far corner of
+a 2,260 x 2,960 um die, and a top tree balanced with it clocks the
+neighbouring flops about as late. The clock-tree run must report at least
+0.8 ns of latency at the macro clock pins at the fast corner, or the budget
+is too high.
 
 One figure serves both corners. Input hold and output setup are therefore
 checked pessimistically, and input setup and output hold optimistically, by
-the tree's latency above 0.8 ns (at least 0.76 ns at the slow corner).
-Before clock-tree synthesis every slack is the one of a zero latency,
-because ``clk`` is delayed by the same figure. ``report_checks`` on the
-floorplan database gives an arrival of 1.30 ns at ``A_DIN`` for the hold
-check from ``s_fs_stub[0]``, 0.8 ns of latency and 0.5 ns of input delay.
+the tree's latency above 0.8 ns. Before clock-tree synthesis every slack is
+the one of a zero latency, because ``clk`` is delayed by the same figure.
 The next run to clock-tree synthesis (``make pnr/mtf_stub_buf
 PNR_SIZE=full PNR_STAGE=cts``) is meant to show hold met at the macro data
-pins. Its timing report shows the clock latency at the macro clock pins,
-which must be at least 0.8 ns at the fast corner, or the figure must come
-down to it.
+pins.
 
 .. list-table::
    :header-rows: 1

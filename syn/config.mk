@@ -110,12 +110,11 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
 # CLOCK INSERTION
 # In the top the flops that drive and take the ports sit at the end of a
 # clock tree balanced with this one, so the ports are timed against a clock
-# 0.8 ns after the clock port (see constraint.sdc). The fastest buffered wire
-# from the clock port to the farthest macro clock pin takes 0.97 ns at the
-# fast corner (make clock_reach), a lower bound for the tree, and the 0.17 ns
-# below that is the skew the top tree may have between units. Only
-# the layout gets it, because synthesis writes its unit models for a top
-# timed with an ideal clock.
+# 0.8 ns after the clock port (see constraint.sdc). The figure is our budget
+# for the insertion delay to the far macros, and the clock-tree run must
+# report at least that much at the fast corner. Only the layout gets it,
+# because synthesis writes its unit models for a top timed with an ideal
+# clock.
 ifeq ($(MTF_LAYOUT),1)
 export MTF_IO_CLOCK_LATENCY = 0.8
 endif
