@@ -282,9 +282,26 @@ One figure serves both corners. Input hold and output setup are therefore
 checked pessimistically, and input setup and output hold optimistically, by
 the tree's latency above 0.8 ns. Before clock-tree synthesis every slack is
 the one of a zero latency, because ``clk`` is delayed by the same figure.
-The next run to clock-tree synthesis (``make pnr/mtf_stub_buf
-PNR_SIZE=full PNR_STAGE=cts``) is meant to show hold met at the macro data
-pins.
+With this constraint the run to clock-tree synthesis (``make pnr/mtf_stub_buf
+PNR_SIZE=full PNR_STAGE=cts``, 8 minutes) meets hold. Hold repair found
+1,177 endpoints below the 0.2 ns margin, worst -1.49 ns at a macro data
+pin, and met the margin with 1,892 buffers, under its cap. The flow's
+report after clock-tree synthesis (``4_cts_final.rpt``) gives:
+
+- worst hold slack +0.20 ns at the fast corner (``bank_tag_reg``, inside
+  the unit),
+- worst output hold slack +0.48 ns (``m_rp_valid``),
+- worst setup slack +0.95 ns at the slow corner (a macro to ``m_rp_stub``),
+- clock latency 1.41 ns to 2.36 ns at the slow corner, the latest at a
+  macro clock pin.
+
+At the fast corner the latency runs from 0.76 ns at the nearest flop to
+1.64 ns at the far macros, above the 0.8 ns budget at every macro, and the
+worst hold slack from an input is +0.33 ns (``s_fs_stub`` to ``A_DIN``).
+These two figures were read with ``report_clock_latency`` and
+``report_checks`` on the database of that run, commands that the committed
+scripts do not hold. Placement after clock-tree
+synthesis, routing and the sign-off checks have not been run at full size.
 
 .. list-table::
    :header-rows: 1
