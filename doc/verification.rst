@@ -443,9 +443,10 @@ last run of ``.ci/run`` on a clean clone.
 
 The cases from ``qpt_tie`` to ``fit_full_load_stall``, ``kf_sat_unselected``,
 ``kf_saturation`` and ``fit_load_phases`` take their stubs from
-``model/case_stim.py``. It gives every stub a geometry
-entry of its own, so that its phi, r and z are exact, and it stops unless the
-model shows what the case is about.
+``model/case_stim.py``. It gives every stub a geometry entry of its own, so
+that its phi, r and z are exact, and it stops unless the model shows what
+the case is about. ``kf_sat_gain_shift`` builds its stubs with the same
+builder in its own script.
 
 Every case comes with the model's counts file (``model/case_stim.py
 counts``), so ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and ``STATUS.KF_SAT`` are
@@ -470,10 +471,10 @@ run sees. The reset cases need a second file for the events after the reset
 
 In the cases built on ``model/toysim.py`` the model's counts are 0, apart
 from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full`` and
-``kf_sat_phi_edge``, and ``KF_SAT`` in ``kf_sat_phi_edge`` and
-``kf_sat_cot_edge``. So the bounds of the three ``rst_n`` cases close at 0, and
-these cases mostly check that no count and no ``KF_SAT`` appears without a
-cause.
+``kf_sat_phi_edge``, and ``KF_SAT`` in ``kf_sat_phi_edge``,
+``kf_sat_cot_edge``, ``kf_sat_qpt`` and ``kf_sat_z0``. So the bounds of the
+three ``rst_n`` cases close at 0, and these cases mostly check that no count
+and no ``KF_SAT`` appears without a cause.
 
 ``list_full``, ``kf_sat_phi_edge`` and ``kf_sat_cot_edge`` reach the two
 counts on the toy detector's own modules and configuration, with muons that
@@ -502,10 +503,9 @@ functions and stop unless the model shows the count in every event:
   and sends the track with ``COT`` held at the limit of its 14-bit field and
   ``SAT`` set. The event also holds a muon and 100 noise stubs.
 
-A sent track cannot saturate any other field with this configuration:
+With the toy detector's configuration a sent track cannot saturate any
+other field:
 
-- A saturated ``PHI0`` lies 32 bins from the sector centre, outside the
-  owned 30 bins.
 - The stubs of one Hough cell lie within one bin of phi0 at ``r = 0`` plus
   the column's spread ``k r``, and the collection margin adds 1/8 bin on each
   side. A line through such stubs from 230 to 1,080 mm leaves the column's
@@ -513,6 +513,92 @@ A sent track cannot saturate any other field with this configuration:
   past the edge of the array.
 - A fitted ``Z0`` stays within about 20 mm of a seed that ``Z0_WIN`` holds to
   300 mm, and the field reaches 512 mm.
+
+Other legal register settings reach ``QPT`` and ``Z0`` in a sent track, and
+one more case reaches the left shift of the r-phi gain. ``PHI0`` cannot
+saturate in a sent track under any setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Target
+     - Case
+     - How it is reached
+   * - ``QPT``
+     - ``kf_sat_qpt``
+     - ``KF_KR`` at its reset value 0, so the engines take ``K = 4096``
+       while ``HT_KR`` stays at 72,095. The fitted slope is that of the
+       stubs, so ``QPT`` is the true q/pT times 72,095 / 4,096 and leaves
+       its field (32 columns) above 1.82 columns
+   * - ``PHI0``
+     - none
+     - Not reachable, see below
+   * - ``COT``
+     - ``kf_sat_cot_edge``
+     - Toy detector's configuration, steep track at the end of the barrel
+   * - ``Z0``
+     - ``kf_sat_z0``
+     - ``Z0_WIN`` at 0xFFFF, so a seed may lie past the field's 512 mm. A
+       seed ``z0`` must still fit its 16-bit job field, that is 2,048 mm
+   * - r-phi ``x1`` gain shifted left
+     - ``kf_sat_gain_shift``
+     - Radii, phi windows and variances chosen for it, below
+
+A saturated ``PHI0`` is -131,072 or 131,071 phi LSB, that is 32 bins from
+the sector centre. Ownership keeps a track only if
+``-122,880 <= PHI0 < 122,880`` (30 bins), and no register moves that range,
+so a track whose ``PHI0`` saturates is removed by ownership whatever the
+configuration. ``kf_sat_phi_edge`` saturates it in a fit that is not sent.
+
+``kf_sat_qpt`` and ``kf_sat_z0`` use the toy detector's modules with one
+register changed, and 20 events of two muons and 100 noise stubs each.
+Their scripts stop unless the model sends the saturated track with ``SAT``
+and header ``SAT`` in every event:
+
+- ``kf_sat_qpt`` sends a muon of pT 3 to 10 GeV, whose ``QPT`` saturates,
+  and a muon of pT 40 to 100 GeV of the other charge, whose ``QPT`` stays
+  inside the field, with the charges alternating from event to event. The
+  seed's slope follows ``K`` and the stubs' slope follows ``HT_KR``, so the
+  first muon's r-phi chi-square saturates at 255. The track passes the toy
+  detector's ``CHI2_CUT`` of 320 because its r-z chi-square is small.
+- ``kf_sat_z0`` sends a muon with ``|z0|`` from 530 to 640 mm and
+  ``cot(theta)`` of the other sign from 0.5 to 1.5, which crosses every
+  layer inside the barrel, and a muon from the toy detector's distribution.
+  The first muon's ``Z0`` saturates, at the upper limit in 10 events and
+  the lower in 10.
+
+A left shift of the r-phi ``x1`` gain ``round(g1 y, L - k1 - kr)`` needs a
+gain ``v1 res / S`` of at least 2^32, because ``|g1| >= 2^15`` and
+``y > 2^16``. With ``P`` positive semidefinite, ``|v1| <= sqrt(P11 (S - V))``,
+so the gain is at most ``sqrt(P11) |res| / (2 sqrt(V))``, that is
+``2^10.5 |res|`` with ``P11 <= 2^31`` and ``V >= 256``. The shift therefore
+needs a residual of 2^21.5 in units of ``x2`` (45 bins) while ``S`` is near
+``2 V``. Collected stubs lie at most 19 bins apart in phi, 17 from the
+windows of two layers with nominal increments 0 and 0xFFFF and one more on
+each side from ``COLLECT_MARGIN`` at 0xFFFF, so the residual must come from
+a prediction far outside the stubs. A hill climb on the model over the
+windows, radii, variances and ``KF_KR`` (40 starts of 4,000 steps) reached a
+shift of 1 at best. The fit of ``kf_sat_gain_shift`` came from a looser
+search and was then moved into the windows. Its shift of -1 comes in the
+update after the one that saturates ``x1`` and ``x2``. The case sends it in
+two events, a mirror pair with exact stubs in the manner of
+``model/case_stim.py``:
+
+- ``HT_KR`` is 65,536, so a stub's increment is its radius, and ``R_NOM``
+  is 0 or 0xFFFF, so that the phi windows of the layers lie up to 16 bins
+  apart. ``COLLECT_MARGIN`` is 0xFFFF, ``BEND_WIN`` 0 (one column),
+  ``HT_THRESH`` 1, ``KF_KR`` 190,650 and ``CHI2_CUT`` 511.
+- Layer 0 has ``VAR_PHI`` 0xFFFF and the others 0 or 1, with ``MS`` 0 in
+  the candidate's column. Layers 1 to 3 lie within 70 r LSB of each other
+  and about 1,000 r LSB outside layer 0.
+- Layer 2 lies 16 bins from layer 1 in phi, and its update saturates
+  ``x1`` and ``x2``. Layer 3 then meets a residual of 2^23 with ``S`` near
+  2^10.6, and its ``x1`` gain of about 2^32.5 is shifted left by one bit,
+  positive in the first event and negative in the mirrored one.
+- A stub on lane 1, outside the window of layer 0, makes the candidate
+  alone. The fit is sent with ``QPT`` saturated, ``PHI0`` inside the owned
+  range and ``SAT`` set.
 
 The model schedules the fit jobs cycle by cycle (``model/mtf_calendar.py``).
 The jobs of candidate rank ``k`` arrive at ``S_F + T_JEV + 1 + k``, take the
@@ -794,6 +880,24 @@ vector generator on 20 runs of 20 overlapping events each.
        with its own configuration: track ``SAT``, header ``SAT`` in every
        event and ``STATUS.KF_SAT``
      - Passes in ``make top/kf_sat_cot_edge``
+   * - ``kf_sat_qpt``
+     - 20 events of a muon of pT 3 to 10 GeV whose fitted ``QPT`` saturates
+       and is sent, a muon of pT 40 to 100 GeV that is not saturated and 100
+       noise stubs, on the toy detector with ``KF_KR`` at its reset value 0:
+       track ``SAT``, header ``SAT`` in every event and ``STATUS.KF_SAT``
+     - Passes in ``make top/kf_sat_qpt``
+   * - ``kf_sat_z0``
+     - 20 events of a muon with ``|z0|`` of 530 to 640 mm whose fitted ``Z0``
+       saturates and is sent, a muon and 100 noise stubs, on the toy detector
+       with ``Z0_WIN`` at 0xFFFF: track ``SAT``, header ``SAT`` in every event
+       and ``STATUS.KF_SAT``
+     - Passes in ``make top/kf_sat_z0``
+   * - ``kf_sat_gain_shift``
+     - Two mirrored events of one sent fit whose r-phi ``x1`` gain is shifted
+       left by one bit, positive and negative, after ``x1`` and ``x2``
+       saturate: track ``SAT`` with ``QPT`` saturated, header ``SAT`` and
+       ``STATUS.KF_SAT``
+     - Passes in ``make top/kf_sat_gain_shift``
    * - ``reset_dp_edges``
      - ``rst_n`` alone while a frame is held: register read and write without
        wait states inside the reset, a geometry read from the first cycle
@@ -1091,7 +1195,10 @@ comes from reading the RTL, and the others have not been analysed:
   the model found within the job formats: r-phi gains of ``x1`` of up to
   2^34 shifted left by up to 2 bits, of both signs, and chi-square gains of
   up to 2^47 shifted left by up to 16 bits. ``kf_saturation`` reaches
-  chi-square gains of 2^41 shifted left by 9 bits at the top level.
+  chi-square gains of 2^41 shifted left by 9 bits at the top level, and
+  ``kf_sat_gain_shift`` r-phi gains of ``x1`` of about 2^32.5 shifted left
+  by 1 bit, of both signs (from the model, see the saturation notes under
+  `Test plan`_). No coverage run has been made with it.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33

@@ -65,6 +65,11 @@ TOP_CASES += lane_second_header
 TOP_CASES += lane_reserved_bits
 TOP_CASES += slot_unlock
 
+# SATURATED TRACK FIELDS
+TOP_CASES += kf_sat_qpt
+TOP_CASES += kf_sat_z0
+TOP_CASES += kf_sat_gain_shift
+
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load

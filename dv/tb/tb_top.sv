@@ -730,6 +730,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
+    if (field_sat_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -1018,6 +1019,42 @@ module tb_top;
     endcase
   endfunction
 
+  // SATURATED TRACK FIELDS
+  function automatic bit field_sat_case(string name);
+    return name == "kf_sat_qpt" || name == "kf_sat_z0" || name == "kf_sat_gain_shift";
+  endfunction
+
+  function automatic int count_field_sat(ref out_frame frames[$], input int lsb, input int width);
+    int count = 0;
+    foreach (frames[i])
+      foreach (frames[i].track[j])
+        if (frames[i].track[j][TRK_SAT_BIT]
+            && abs_int(signed_field(frames[i].track[j], lsb, width)) >= (1 << (width - 1)) - 1)
+          count++;
+    return count;
+  endfunction
+
+  function automatic void check_field_sat_intent(ref out_frame frames[$]);
+    int saturated;
+    case (case_name)
+      "kf_sat_qpt": begin
+        saturated = count_field_sat(frames, TRK_QPT_LSB, TRK_QPT_W);
+        require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size()
+                && saturated >= frames.size(), "send a track with a saturated QPT in every event");
+        require(count_tracks(frames) > saturated, "send a track with QPT inside its field");
+      end
+      "kf_sat_z0":
+      require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size()
+              && count_field_sat(frames, TRK_Z0_LSB, TRK_Z0_W) >= frames.size(),
+              "send a track with a saturated Z0 in every event");
+      "kf_sat_gain_shift":
+      require(exact_kf_sat && count_flag(frames, HEAD_SAT_BIT) == frames.size()
+              && count_field_sat(frames, TRK_QPT_LSB, TRK_QPT_W) >= frames.size(),
+              "send a track with a saturated fit in every event");
+      default: ;
+    endcase
+  endfunction
+
   // Fits reach mtf_track_sel in event order, slot 0 before slot 1. At each
   // change of tag the bench keeps the gap from the last fit of the earlier
   // event to the first fit of the later one, with the earlier event's fit
@@ -1187,6 +1224,7 @@ module tb_top;
     if (!load_phase(stim_path, exp_path, stim, frames)) return;
     exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
+    check_field_sat_intent(frames);
     stall_cycles = planned_stalls();
     watchdog_limit = cycle + run_length(stim);
     if (case_name == "mixed_layers_stall") sink_mode = SINK_RANDOM;
@@ -1843,6 +1881,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
+    if (field_sat_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
