@@ -530,7 +530,9 @@ saturate in a sent track under any setting.
      - ``KF_KR`` at its reset value 0, so the engines take ``K = 4096``
        while ``HT_KR`` stays at 72,095. The fitted slope is that of the
        stubs, so ``QPT`` is the true q/pT times 72,095 / 4,096 and leaves
-       its field (32 columns) above 1.82 columns
+       its field (32 columns) above 1.82 columns. ``kf_sat_gain_shift``
+       also sends a saturated ``QPT``, with ``KF_KR`` equal to ``HT_KR``,
+       once ``x1`` has saturated
    * - ``PHI0``
      - none
      - Not reachable, see below
@@ -573,22 +575,22 @@ gain ``v1 res / S`` of at least 2^32, because ``|g1| >= 2^15`` and
 ``y > 2^16``. With ``P`` positive semidefinite, ``|v1| <= sqrt(P11 (S - V))``,
 so the gain is at most ``sqrt(P11) |res| / (2 sqrt(V))``, that is
 ``2^10.5 |res|`` with ``P11 <= 2^31`` and ``V >= 256``. The shift therefore
-needs a residual of 2^21.5 in units of ``x2`` (45 bins) while ``S`` is near
-``2 V``. Collected stubs lie at most 19 bins apart in phi, 17 from the
+needs a residual of at least 2^21.5 in units of ``x2`` (45 bins). Collected stubs lie at most 19 bins apart in phi, 17 from the
 windows of two layers with nominal increments 0 and 0xFFFF and one more on
 each side from ``COLLECT_MARGIN`` at 0xFFFF, so the residual must come from
 a prediction far outside the stubs. A hill climb on the model over the
-windows, radii, variances and ``KF_KR`` (40 starts of 4,000 steps) reached a
-shift of 1 at best. The fit of ``kf_sat_gain_shift`` came from a looser
+windows, radii, variances and ``KF_KR`` (40 starts of 4,000 steps, a script
+run once and not kept in the repository) reached a shift of 1 at best. The
+fit of ``kf_sat_gain_shift`` came from a looser
 search and was then moved into the windows. Its shift of -1 comes in the
 update after the one that saturates ``x1`` and ``x2``. The case sends it in
 two events, a mirror pair with exact stubs in the manner of
 ``model/case_stim.py``:
 
-- ``HT_KR`` is 65,536, so a stub's increment is its radius, and ``R_NOM``
-  is 0 or 0xFFFF, so that the phi windows of the layers lie up to 16 bins
-  apart. ``COLLECT_MARGIN`` is 0xFFFF, ``BEND_WIN`` 0 (one column),
-  ``HT_THRESH`` 1, ``KF_KR`` 190,650 and ``CHI2_CUT`` 511.
+- ``HT_KR`` and ``KF_KR`` are 65,536, so a stub's increment is its radius,
+  and ``R_NOM`` is 0 or 0xFFFF, so that the phi windows of the layers lie up
+  to 16 bins apart. ``COLLECT_MARGIN`` is 0xFFFF, ``BEND_WIN`` 0 (one
+  column), ``HT_THRESH`` 1 and ``CHI2_CUT`` 511.
 - Layer 0 has ``VAR_PHI`` 0xFFFF and the others 0 or 1, with ``MS`` 0 in
   the candidate's column. Layers 1 to 3 lie within 70 r LSB of each other
   and about 1,000 r LSB outside layer 0.

@@ -5,16 +5,17 @@ dir=$1
 # A fit whose r-phi x1 gain is shifted left, sent as a track, once with a
 # positive gain in column 31 and once mirrored, with a negative gain in
 # column 0. Each stub has a geometry entry of its own. HT_KR = 65536 makes a
-# stub's increment its radius, R_NOM is 0 or 0xFFFF so that the phi windows
-# of the layers lie up to 16 bins apart, and COLLECT_MARGIN = 0xFFFF widens
-# them by one bin. Layer 0 takes the largest variance, so the fit's
-# intercept is loose, and layers 1 to 3 lie within 70 r LSB of each other,
-# about 1,000 r LSB outside layer 0. Layer 2 lies 16 bins below layer 1 in
-# phi and saturates x1 and x2. Layer 3 then meets a residual of 2^23 with S
-# near 2^10.6, so its x1 gain of about 2^32.5 is shifted left by one bit.
-# The stub on lane 1 lies outside the window of layer 0 and makes the
-# candidate alone, at HT_THRESH = 1. The r-phi chi-square saturates, and
-# CHI2_CUT is 511 so that no chi-square can remove the fit.
+# stub's increment its radius, and KF_KR is the same. R_NOM is 0 or 0xFFFF
+# so that the phi windows of the layers lie up to 16 bins apart, and
+# COLLECT_MARGIN = 0xFFFF widens them by one bin. Layer 0 takes the largest
+# variance, so the fit's intercept is loose, and layers 1 to 3 lie within 70
+# r LSB of each other, about 1,000 r LSB outside layer 0. Layer 2 lies 16
+# bins below layer 1 in phi and saturates x1 and x2. Layer 3 then meets a
+# residual of 2^23 with S near 2^10.6, so its x1 gain of about 2^32.5 is
+# shifted left by one bit. The stub on lane 1 lies outside the window of
+# layer 0 and makes the candidate alone, at HT_THRESH = 1. The r-phi
+# chi-square saturates, and CHI2_CUT is 511 so that no chi-square can remove
+# the fit.
 python3 - "$dir/stim.hex" <<'PYTHON'
 import sys
 
@@ -26,7 +27,7 @@ import mtf_formats as fmt
 import stim as stimfile
 from case_stim import Stub
 
-KF_KR = 190650
+KR = 65536
 VAR_PHI = [0xFFFF, 1, 1, 0, 1, 1]
 WIDE = [True, False, True, True, True, False]     # R_NOM of 0xFFFF
 RADII = [48280, 49266, 49248, 49316, 62265, 21054]
@@ -36,7 +37,7 @@ SEED = Stub(lane=1, phi=71680, r=0, z=0, bend=BEND)
 
 
 def overrides():
-    scalars = {"ht_kr": 65536, "kf_kr": KF_KR, "collect_margin": 0xFFFF, "ht_thresh": 1,
+    scalars = {"ht_kr": KR, "kf_kr": KR, "collect_margin": 0xFFFF, "ht_thresh": 1,
                "chi2_cut": 511}
     values = {mtf_config.SCALARS[name][0]: value for name, value in scalars.items()}
     for layer in range(fmt.N_LAYER):
