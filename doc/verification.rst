@@ -132,6 +132,9 @@ The bench is made of plain SystemVerilog modules and classes:
    * - ``tb_pkg.sv``
      - Register map, output field positions, file parsing, and a slot timer
        that follows the lane transfers.
+   * - ``mtf_kf_shift_mon.sv``
+     - Bound into every ``mtf_kf_update``. It counts the updates whose r-phi
+       ``x1`` gain is shifted left, for ``kf_sat_gain_shift``.
 
 A case runs as follows. Both resets are held low for 8 cycles while every
 flop starts from a random value (``+verilator+rand+reset+2`` from the
@@ -602,6 +605,15 @@ two events, a mirror pair with exact stubs in the manner of
   alone. The fit is sent with ``QPT`` saturated, ``PHI0`` inside the owned
   range and ``SAT`` set.
 
+The case script also requires that the model's started fits shift the r-phi
+``x1`` gain left exactly once with each sign. The bench checks the same in
+the engines with a bound monitor (``dv/tb/mtf_kf_shift_mon.sv``) on the
+stage-11 registers that ``mtf_kf_clamp_chk`` reads for view 0. Their shift
+amount ``sh1`` is ``1 - n`` for the ``round(g y, n)`` of the architecture
+notes. We took this from the run, where both updates with ``n = -1`` in
+the model show ``sh1 = 2`` and the model's ``g y`` (3,011,327,205 and its
+negative), so the monitor counts a left shift when ``sh1`` is 2 or more.
+
 The model schedules the fit jobs cycle by cycle (``model/mtf_calendar.py``).
 The jobs of candidate rank ``k`` arrive at ``S_F + T_JEV + 1 + k``, take the
 calendar's starts oldest first, wait in the 16-entry FIFO and are dropped
@@ -897,8 +909,8 @@ vector generator on 20 runs of 20 overlapping events each.
    * - ``kf_sat_gain_shift``
      - Two mirrored events of one sent fit whose r-phi ``x1`` gain is shifted
        left by one bit, positive and negative, after ``x1`` and ``x2``
-       saturate: track ``SAT`` with ``QPT`` saturated, header ``SAT`` and
-       ``STATUS.KF_SAT``
+       saturate: track ``SAT`` with ``QPT`` saturated, header ``SAT``,
+       ``STATUS.KF_SAT`` and one left shift of each sign in the engines
      - Passes in ``make top/kf_sat_gain_shift``
    * - ``reset_dp_edges``
      - ``rst_n`` alone while a frame is held: register read and write without

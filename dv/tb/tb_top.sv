@@ -1055,6 +1055,17 @@ module tb_top;
     endcase
   endfunction
 
+  // The engines must shift the r-phi x1 gain left exactly once with each
+  // sign in kf_sat_gain_shift, as its script requires of the model.
+  function automatic void check_field_sat_outcome();
+    int unsigned up = mtf_kf_shift_pkg::rphi_x1_up;
+    int unsigned down = mtf_kf_shift_pkg::rphi_x1_down;
+    if (!field_sat_case(case_name)) return;
+    note($sformatf("r-phi x1 gains shifted left: %0d above zero, %0d below", up, down));
+    if (case_name == "kf_sat_gain_shift" && (up != 1 || down != 1))
+      error("r-phi x1 gain not shifted left exactly once with each sign in the engines");
+  endfunction
+
   // Fits reach mtf_track_sel in event order, slot 0 before slot 1. At each
   // change of tag the bench keeps the gap from the last fit of the earlier
   // event to the first fit of the later one, with the earlier event's fit
@@ -1246,6 +1257,7 @@ module tb_top;
     sb.finish_phase();
     apply_exact_counts();
     check_outcome();
+    check_field_sat_outcome();
     end_checks();
   endtask
 

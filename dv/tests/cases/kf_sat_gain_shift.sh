@@ -72,19 +72,35 @@ for sign, event in ((True, stubs), (False, [stub.mirrored() for stub in stubs]))
 stimfile.write_stim(sys.argv[1], builder.stim())
 PYTHON
 
-# The model must send a saturated track in both events
+# The model must send a saturated track in both events, and its started fits
+# must shift the r-phi x1 gain left exactly once with each sign, which the
+# bench requires of the engines
 python3 - "$dir/stim.hex" <<'PYTHON'
 import sys
 
 sys.path.insert(0, "model")
 import case_stim
+import mtf_calendar
+import mtf_config
+import mtf_fit
+import mtf_front
 import stim as stimfile
 
-results = case_stim.model_events(stimfile.read_stim(sys.argv[1]))
+stim = stimfile.read_stim(sys.argv[1])
+results = case_stim.model_events(stim)
 flagged = sum(flags["sat"] for _, _, _, flags in results)
-print(f"kf_sat_gain_shift: {len(results)} events, {flagged} with header SAT")
-if len(results) != 2 or flagged != len(results):
-    raise SystemExit("kf_sat_gain_shift: stimulus does not send a saturated track in both events")
+cfg = mtf_config.from_stim(stim)
+events, _ = mtf_front.run_front(cfg, stim)
+terms = [term for started in mtf_calendar.event_starts(cfg, events) for job in started.jobs
+         for step in case_stim.gain_terms(cfg, job, mtf_fit.RPHI)
+         for shift, term in step["gains"][:1] if shift < 0 and term != 0]
+up = sum(term > 0 for term in terms)
+down = sum(term < 0 for term in terms)
+print(f"kf_sat_gain_shift: {len(results)} events, {flagged} with header SAT, r-phi x1 gains "
+      f"shifted left {up} above zero and {down} below")
+if len(results) != 2 or flagged != len(results) or (up, down) != (1, 1):
+    raise SystemExit("kf_sat_gain_shift: stimulus does not send a saturated track in both events "
+                     "with one left shift of each sign")
 PYTHON
 python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
 python3 model/case_stim.py counts --stim "$dir/stim.hex" > "$dir/stim.cnt"
