@@ -268,10 +268,12 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   before an `rst_n` reset, and `DROPPED` = 0 in the first header after a
   reset, which the specification does not state. No reset case exercises
   either rule.
-- Of the four track fields only `COT` saturates in a sent track with the
-  default geometry (`kf_sat_cot_edge`), and the left shifts of the r-phi
-  gain are reached only in `unit/kf`. The reasons are in
-  `doc/verification.rst` (Test plan and Coverage).
+- A saturated `QPT` in a sent track is reached only with `KF_KR` unequal to
+  `HT_KR` (`kf_sat_qpt`) or after the r-phi state has saturated
+  (`kf_sat_gain_shift`), and the left shift of the r-phi gain only with
+  contrived stubs (`kf_sat_gain_shift`). `PHI0` cannot saturate in a sent
+  track, because ownership keeps it inside its range (`doc/verification.rst`,
+  Test plan).
 - The model reads `CTRL.EN` only from the configuration written before the
   first event, so `en_traffic` and `en_stub_window` get their expected
   output from the model run on the stimulus cut as the rule says.
