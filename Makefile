@@ -625,11 +625,13 @@ mutants/eqy/%:
 # A formal proof about a mutant (dv/mutants/<id>.sby) reads the mutated file
 # with its module renamed <module>_gate, so that it can hold the product
 # module beside it. A mutated header gives every module that includes it,
-# renamed, and a copy of the header in the same gate/ folder. It passes when
-# every task ends with DONE (PASS).
+# renamed, and a copy of the header in the same gate/ folder. A lemma of a
+# row (<id>_<name>.sby) reads the product RTL alone, so nothing is planted
+# for it. A proof passes when every task ends with DONE (PASS).
 mutants/sby/%:
-	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; \
-	if ! $(PYTHON) dv/mutants/run.py --plant-only --copies build/mutants/eqy $* > $$log 2>&1; then \
+	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; : > $$log; \
+	if [ "$(firstword $(subst _, ,$*))" = "$*" ] && ! $(PYTHON) dv/mutants/run.py --plant-only \
+	  --copies build/mutants/eqy $* > $$log 2>&1; then \
 	  echo "FAIL mutants/sby/$* (mutant not planted, see $$log)"; exit 1; fi; \
 	(ulimit -v $(MUTANT_EQY_MEMORY); timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(MUTANT_JOBS) \
 	  --prefix build/mutants/eqy/$*/sby dv/mutants/$*.sby) >> $$log 2>&1 || rc=$$?; \

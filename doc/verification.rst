@@ -1085,8 +1085,10 @@ comes from reading the RTL, and the others have not been analysed:
 - ``mtf_kf_update_func.vh`` (2 branches, in ``shift_clamp``): both arms of the clamp taken when a
   left shift overflows, on the line of mutant M11. ``mutants/sby/M11``
   proves that no call of ``shift_clamp`` takes them while ``D`` of the input
-  state is at most 1.5 times its seed (see `Mutants`_), and ``a_shift_fits``
-  of ``mtf_kf_clamp_chk`` fails any simulation that does. The saturation
+  state is at most 1.5 times its seed, and two lemmas keep ``D`` in that range
+  while ``S >= V - 3``, which is not proven (see `Mutants`_).
+  ``a_shift_fits`` of ``mtf_kf_clamp_chk`` fails any simulation that takes
+  them. The saturation
   segment of ``unit/kf`` drives the largest gain shifts that a hill climb on
   the model found within the job formats: r-phi gains of ``x1`` of up to
   2^34 shifted left by up to 2 bits, of both signs, and chi-square gains of
@@ -2171,8 +2173,8 @@ Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
 killed (M14 by ``relock_traffic``), M01, M30, M24 and M11 are proven
-equivalent (M24 in the small configuration only, M11 for a range of the
-input state, below), and M03 and M28 are waived with their reasons in the
+equivalent (M24 in the small configuration only, M11 while ``S >= V - 3``
+holds in every update, below), and M03 and M28 are waived with their reasons in the
 table.
 
 M11 (``shift_clamp`` of ``rtl/mtf_kf_update_func.vh``, sign of the clamp
@@ -2214,46 +2216,119 @@ the top of the proof. It reads the stage-11 registers of ``mtf_kf_view_gain``
 that are the arguments of the twelve calls and recomputes the overflow in
 the cycles that carry a valid update. The engine writes back no state from
 the other cycles. The one assumption is the range of ``D`` in both views of
-every valid input, which the architecture notes derive from the seed and
-``S >= V - 3``. That range is not proven. The bound checker
-``dv/checkers/mtf_kf_clamp_chk.sv`` asserts it (``a_d_range``) in every
-simulation that holds ``mtf_kf_update``, beside the same overflow property
-(``a_shift_fits``). The reciprocal is cut, so ``y`` and ``L`` are free. The
+every valid input. The reciprocal is cut, so ``y`` and ``L`` are free. The
 gain products, shift amounts and ``f(N) y`` products of stage 11 and the
 ``fl(P) Vr`` products of stage 2 are cut as well, because their widths
 alone carry what the proof needs.
 
+The range of ``D`` is derived from the engine and two more proofs. The
+engine seeds ``D = 2^62`` at the start of a fit, writes the update's ``D``
+back to its P RAM after an update with a stub and keeps the stored state
+after a round without one. There is no process-noise step between layers,
+so ``D`` changes only in the update, and a fit has six rounds, so the input
+of an update has been through at most five updates. This part is read from
+``mtf_kf_engine``, and no proof covers it.
+
+In the update, ``W = D Vr 2^s`` and ``D' = W y 2^-(L+17)``, each rounded
+down to a 17-bit mantissa. ``dv/mutants/M11_step.sby``
+(``mutants/sby/M11_step``) proves the rounding on ``mtf_kf_update`` with the
+reciprocal cut. Its property module (``dv/mutants/mutant_m11_step_prop.sv``)
+recomputes ``f(D) Vr`` from the input and ``W y`` from the stage-2 ``W`` and
+the ``y`` of stage 10, and checks the three steps separately:
+
+- the stage-2 ``W`` is at most ``D V``, with a normalized mantissa,
+- the stage-11 product of ``mtf_kf_view_gain`` equals ``f(W) y``,
+- the output ``D'`` is at most ``W y 2^-(L+17)``, normalized, and its
+  exponent is at most 26 below that of ``D``.
+
+It assumes a normalized input ``D`` with an exponent from -102 to 46,
+``Vr >= 1`` and a normalized ``y`` with ``L < 34`` in stage 10. An input
+exponent down to -102 keeps the output exponent inside its 8 bits.
+``dv/mutants/M11_recip.sby`` (``mutants/sby/M11_recip``) proves on
+``mtf_kf_recip`` that ``y`` is normalized and ``L`` is the exponent of
+``S`` for every ``S``, and that ``(S + 3) y <= 65/64 * 2^(L+17)`` for every
+``S >= 253``. The seed table is mapped to logic in that proof, because a
+ROM left as memory starts with any contents in the induction step.
+
+The three steps are joined by hand, because multiplying a proven inequality
+by ``y`` relates products of different operands, which the solver does not
+do. A trial that compared ``D'`` with ``D V y`` directly had not finished
+its induction step after 5 minutes. With ``S >= V - 3``, and ``V >= 256``
+so that ``S >= 253``, one update gives
+
+``D' <= W y 2^-(L+17) <= D V y 2^-(L+17) <= D (S + 3) y 2^-(L+17) <= 65/64 D``.
+
+After five updates ``D`` is below ``(65/64)^5 = 1.081`` times the seed,
+inside the range of ``M11.sby``, and its exponent is at least
+``46 - 5 * 26 = -84``, inside the range of ``M11_step.sby``.
+
+The premise ``S >= V - 3`` is not proven. It holds when the stored ``P`` is
+positive semidefinite, which the architecture notes derive from the
+covariance margins and which is itself a nonlinear invariant of 32-bit
+products that we have not proven. ``mtf_kf_clamp_chk`` asserts the premise
+(``a_s_floor``) and the range of ``D`` (``a_d_range``) in every simulation
+that holds ``mtf_kf_update``, beside the overflow property
+(``a_shift_fits``), and ``a_cov_psd`` of ``mtf_kf_cov_chk`` asserts the
+semidefinite ``P`` after every update. M11 is therefore proven equivalent
+only while ``S >= V - 3`` holds in every update with a stub.
+
 .. list-table::
    :header-rows: 1
-   :widths: 12 40 26 10 12
+   :widths: 16 38 24 10 12
 
-   * - Task
+   * - Proof, task
      - Checks
      - Engine, mode, depth
      - Result
      - Run time
-   * - ``clamp``
+   * - ``M11``, ``clamp``
      - No call of either view overflows, for every reachable state
      - smtbmc bitwuzla, prove, k-induction depth 13
      - PASS
-     - 0.9 to 2.3 min
-   * - ``cover``
+     - 30 s
+   * - ``M11``, ``cover``
      - A 29-bit left shift of ``f(N11) y`` and of ``f(N22) y`` is reached
        in both views
      - smtbmc bitwuzla, cover, depth 13
      - PASS
-     - 1.4 to 3.0 min
+     - 42 s
+   * - ``M11_recip``, ``bound``
+     - The bound of ``(S + 3) y``, a normalized ``y`` and the exponent
+       ``L``, for every ``S``
+     - smtbmc bitwuzla, prove, k-induction depth 6
+     - PASS
+     - 33 s
+   * - ``M11_recip``, ``cover``
+     - ``S = 253`` and ``S >= 2^33`` reach the check
+     - smtbmc bitwuzla, cover, depth 6
+     - PASS
+     - 34 s
+   * - ``M11_step``, ``step``
+     - The rounding of ``W``, ``W y`` and ``D'`` in both views
+     - smtbmc bitwuzla, prove, k-induction depth 14
+     - PASS
+     - 20 s
+   * - ``M11_step``, ``cover``
+     - An input ``D`` with exponent 46 gives an output exponent above 46
+       (the cut reciprocal allows it)
+     - smtbmc bitwuzla, cover, depth 16
+     - PASS
+     - 22 s
 
-The run times are wall times of three runs of ``make mutants/sby/M11
-MUTANT_JOBS=1``, with the two tasks side by side under a load average of 18
-to 23. The last run, on the split update, took 122 s in all. The proof
-holds up to ``D = 1.75 * 2^62``. In a trial with that bound the ``clamp``
-task passed, and one mantissa step above it failed at ``S = 1``, where the
-free reciprocal gives ``L = 0``. A trial that allowed exponent 47 for ``D``
-failed as well, before and after the split. A miter of the product and the
-mutant was tried and dropped. With the cuts above it gave a false
-counterexample, because the cuts did not reach both copies alike, and
-without them its bounded run had not finished step 14 after 5 minutes.
+The run times are the elapsed times that SBY reports for each task in one
+run of ``make mutants/sby/M11``, ``mutants/sby/M11_recip`` and
+``mutants/sby/M11_step`` with ``MUTANT_JOBS=1``, one proof after the other
+and the two tasks of a proof side by side, under a load average of 12 to 13.
+Earlier runs of ``mutants/sby/M11`` under a load average of 18 to 23 took
+0.9 to 2.3 min for ``clamp`` and 1.4 to 3.0 min for ``cover``. The proof
+of the overflow holds up to ``D = 1.75 * 2^62``. In a trial with that bound
+the ``clamp`` task passed, and one mantissa step above it failed at
+``S = 1``, where the free reciprocal gives ``L = 0``. A trial that allowed
+exponent 47 for ``D`` failed as well, before and after the split. A miter of
+the product and the mutant was tried and dropped. With the cuts above it
+gave a false counterexample, because the cuts did not reach both copies
+alike, and without them its bounded run had not finished step 14 after 5
+minutes.
 
 M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
 waived. Every count drops by one modulo 8. The count only decides between two

@@ -5,7 +5,10 @@ module mtf_kf_clamp_chk (
     rst_n,
     in_valid,
     in_p,
+    in_vr,
     valid_pipe,
+    hit_pipe,
+    s_value,
     gy1,
     sh1,
     gy2,
@@ -29,6 +32,7 @@ module mtf_kf_clamp_chk (
   localparam integer CHI2_OUT_W = KF_CHI2_W + 3;
   localparam integer Q_OUT_W = KF_P_W + 2;
   localparam integer STAGE = 10;  // valid_pipe bit of the stage-11 registers
+  localparam integer S_STAGE = 5;  // S is registered in stage 5
 
   // D at most 1.5 times its seed value 2^62
   localparam logic signed [KF_EXP_W-1:0] D_EXP_MAX = KF_D0_EXP[KF_EXP_W-1:0];
@@ -38,7 +42,10 @@ module mtf_kf_clamp_chk (
   input logic rst_n;
   input logic in_valid;
   input logic [2*KF_PS_W-1:0] in_p;
+  input logic [2*KF_VR_W-1:0] in_vr;
   input logic [KF_UPD_LAT-1:0] valid_pipe;
+  input logic [KF_UPD_LAT-1:0] hit_pipe;
+  input logic [2*KF_S_W-1:0] s_value;
   input logic [2*GY_W-1:0] gy1;
   input logic [2*SH_W-1:0] sh1;
   input logic [2*GY_W-1:0] gy2;
@@ -78,6 +85,28 @@ module mtf_kf_clamp_chk (
   a_d_range :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> state_ok);
 
+  // S AGAINST V
+  // The rise of D in one update is bounded only while S >= V - 3
+  // (dv/mutants/M11_recip.sby, M11_step.sby), which needs a positive
+  // semidefinite P.
+  logic [2*KF_VR_W-1:0] vr_pipe[1:S_STAGE];
+  logic [1:0] s_floor;
+
+  always_ff @(posedge clk) begin
+    vr_pipe[1] <= in_vr;
+    for (int k = 2; k <= S_STAGE; k++) vr_pipe[k] <= vr_pipe[k-1];
+  end
+
+  always_comb begin
+    s_floor[0] = 64'(s_value[0+:KF_S_W]) + 3 >=
+        64'(vr_pipe[S_STAGE][0+:KF_VR_W]) << KF_VAR_SHIFT_RPHI;
+    s_floor[1] = 64'(s_value[KF_S_W+:KF_S_W]) + 3 >=
+        64'(vr_pipe[S_STAGE][KF_VR_W+:KF_VR_W]) << KF_VAR_SHIFT_RZ;
+  end
+
+  a_s_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_pipe[S_STAGE-1] |-> (&s_floor));
+
   // NO OVERFLOW
   logic [1:0] shifts_fit;
   always_comb begin
@@ -101,7 +130,10 @@ bind mtf_kf_update mtf_kf_clamp_chk u_mtf_kf_clamp_chk (
     .rst_n     (rst_n),
     .in_valid  (in_valid),
     .in_p      (in_p),
+    .in_vr     (in_vr),
     .valid_pipe(valid_pipe),
+    .hit_pipe  (hit_pipe),
+    .s_value   ({g_view[1].s_value, g_view[0].s_value}),
     .gy1       ({g_view[1].u_view.s11_gy1, g_view[0].u_view.s11_gy1}),
     .sh1       ({g_view[1].u_view.s11_sh1, g_view[0].u_view.s11_sh1}),
     .gy2       ({g_view[1].u_view.s11_gy2, g_view[0].u_view.s11_gy2}),

@@ -139,9 +139,10 @@ are wall times on the shared 8-core machine with other jobs running.
 them in a copy of `rtl/` behind a select per row and runs each row's test
 with its select. The product RTL is never changed. Of the 30 rows, 22 are
 killed, 4 are proven equivalent (M01, M30 and M24 with eqy, M24 in the small
-configuration only, and M11 with SymbiYosys under an asserted range of the
-Kalman determinant), 2 are waived with their reasons (M03, M28) and 2 have
-left the table (M22, whose line is gone, and M25, which does not build).
+configuration only, and M11 with SymbiYosys while the unproven premise
+`S >= V - 3` of the Kalman update holds), 2 are waived with their reasons
+(M03, M28) and 2 have left the table (M22, whose line is gone, and M25,
+which does not build).
 
 ## Synthesis
 
@@ -327,9 +328,11 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - The header's DROPPED count saturates at 255, so after 256 or more events
   dropped in a row the next header's tag is not the last one plus one plus
   DROPPED. The order properties make an exception at 255.
-- M11 is proven equivalent only under the assumed range of the stored
-  determinant D (at most 1.5 times its seed), which every simulation asserts
-  (`a_d_range`) and no proof covers.
+- M11 is proven equivalent only while S >= V - 3 in every Kalman update.
+  That premise needs a positive semidefinite covariance, which every
+  simulation asserts (`a_s_floor`, `a_cov_psd`) and no proof covers. The
+  joining of the two lemmas on D and the count of updates per fit are
+  argued by hand.
 - M24 is proven equivalent in the small configuration only, because at full
   size the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
