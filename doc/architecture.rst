@@ -806,18 +806,18 @@ describes, so the covariance drifts low by up to about 0.5 % over six
 updates against the exact filter, which moves the state by about 1 % of its
 error.
 
-With ``S >= V - 3`` and ``V >= 256`` an update raises ``D`` by at most
-1/64 (about 1.2 % plus the rounding of the reciprocal), and the input of an
-update has been through at most five updates of its fit, so ``D`` stays
-below 1.081 times its seed ``2^62`` (``mutants/sby/M11_recip`` and
-``mutants/sby/M11_step``, joined by hand). Up to 1.5 times the seed,
-``e(N) <= 46`` for every ``P`` of its format, and the left shift of
+With ``S >= V - 3`` and ``V >= 256`` an update raises ``D`` by at most 1/64
+(about 1.2 % plus the rounding of the reciprocal, ``mutants/sby/M11_recip``
+and ``mutants/sby/M11_step``, joined by hand). The input of an update has
+been through at most five updates of its fit, so ``D`` stays below 1.081
+times its seed ``2^62`` (``mutants/sby/M11_engine``). Up to 1.5 times the
+seed, ``e(N) <= 46`` for every ``P`` of its format, and the left shift of
 ``f(N) * y`` by ``e(N) - L - 17`` is at most 29 bits for any ``S``, so it
 never overflows the 64 bits of ``shift_clamp`` (``mutants/sby/M11``). The
 premise ``S >= V - 3`` rests on the positive semidefinite ``P`` above, which
 is asserted in simulation and not proven. The overflow clamp stays in the
-RTL as a guard for a state outside that range, for example after a change
-of the seed, a variance shift or a field width. It saturates ``q`` and the
+RTL as a guard for a state outside that range, for example after a change of
+the seed, a variance shift or a field width. It saturates ``q`` and the
 covariance checker reports a range error, where a wrapped shift could leave
 a small covariance that looks valid.
 

@@ -1082,18 +1082,18 @@ except the branches of the shared functions of the Kalman update
 The points below are not reached by any test. Where a reason is given, it
 comes from reading the RTL, and the others have not been analysed:
 
-- ``mtf_kf_update_func.vh`` (2 branches, in ``shift_clamp``): both arms of the clamp taken when a
-  left shift overflows, on the line of mutant M11. ``mutants/sby/M11``
-  proves that no call of ``shift_clamp`` takes them while ``D`` of the input
-  state is at most 1.5 times its seed, and two lemmas keep ``D`` in that range
-  while ``S >= V - 3``, which is not proven (see `Mutants`_).
-  ``a_shift_fits`` of ``mtf_kf_clamp_chk`` fails any simulation that takes
-  them. The saturation
-  segment of ``unit/kf`` drives the largest gain shifts that a hill climb on
-  the model found within the job formats: r-phi gains of ``x1`` of up to
-  2^34 shifted left by up to 2 bits, of both signs, and chi-square gains of
-  up to 2^47 shifted left by up to 16 bits. ``kf_saturation`` reaches
-  chi-square gains of 2^41 shifted left by 9 bits at the top level.
+- ``mtf_kf_update_func.vh`` (2 branches, in ``shift_clamp``): both arms of the
+  clamp taken when a left shift overflows, on the line of mutant M11.
+  ``mutants/sby/M11`` proves that no call of ``shift_clamp`` takes them while
+  ``D`` of the input state is at most 1.5 times its seed, and three more
+  proofs keep ``D`` in that range while ``S >= V - 3``, which is not proven
+  (see `Mutants`_). ``a_shift_fits`` of ``mtf_kf_clamp_chk`` fails any
+  simulation that takes them. The saturation segment of ``unit/kf`` drives the
+  largest gain shifts that a hill climb on the model found within the job
+  formats: r-phi gains of ``x1`` of up to 2^34 shifted left by up to 2 bits,
+  of both signs, and chi-square gains of up to 2^47 shifted left by up to 16
+  bits. ``kf_saturation`` reaches chi-square gains of 2^41 shifted left by 9
+  bits at the top level.
 - ``mtf_link_lane`` (3 branches): a 34th stub in one frame, which stops the
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
@@ -2221,13 +2221,32 @@ gain products, shift amounts and ``f(N) y`` products of stage 11 and the
 ``fl(P) Vr`` products of stage 2 are cut as well, because their widths
 alone carry what the proof needs.
 
-The range of ``D`` is derived from the engine and two more proofs. The
-engine seeds ``D = 2^62`` at the start of a fit, writes the update's ``D``
-back to its P RAM after an update with a stub and keeps the stored state
-after a round without one. There is no process-noise step between layers,
-so ``D`` changes only in the update, and a fit has six rounds, so the input
-of an update has been through at most five updates. This part is read from
-``mtf_kf_engine``, and no proof covers it.
+The range of ``D`` rests on three more proofs, one joining step done by
+hand and one premise. ``dv/mutants/M11_engine.sby``
+(``mutants/sby/M11_engine``) follows ``D`` through the engine. It proves on
+``mtf_kf_engine``, with the update cut, that both views of every update
+input hold a normalized ``D`` with an exponent of at least ``46 - 26 r``
+and a value of at most ``m(r) * 2^46``, where ``r <= 5`` is the round,
+``m(0) = 2^16`` and ``m(r + 1) = floor(65 m(r) / 64)``. At ``r = 5`` that
+is 70,817, or 1.081 times the seed, inside the range of ``M11.sby``. Its
+property module (``dv/mutants/mutant_m11_engine_prop.sv``) assumes for
+every update with a stub what one update gives below (``D'`` normalized, at
+most ``65/64 D`` and with an exponent at most 26 lower), and the calendar
+of ``mtf_kf``: the ring slot steps every cycle, and a fit starts only in a
+free slot (``start_slot_free`` of ``formal/kf_retire.sby``, proven in the
+small configuration). It recomputes the update input from the seed and the
+P RAM read as the engine does, because the port of the cut update cannot be
+observed, and it asserts the bound on the P RAM word of every busy slot,
+which makes the property inductive. The design is mapped to gates before
+the cone of the checks is taken, so that only the ``D`` bits of the P RAM
+words remain, and the cover task writes no VCD, because dumping the
+bit-level nets of 36 steps took minutes. The seed at the start of a fit, the
+write-back after an update with a stub, the seed written after a first
+round without one and the word kept after a later round without one are
+thus covered. That the update input is this selection, and that there is
+no other path from an update's output to a later input, is read from the
+engine RTL. With the assumed rise loosened to 66/64, the ``range`` task
+fails at step 15, on the P RAM word after the first write-back.
 
 In the update, ``W = D Vr 2^s`` and ``D' = W y 2^-(L+17)``, each rounded
 down to a 17-bit mantissa. ``dv/mutants/M11_step.sby``
@@ -2243,12 +2262,15 @@ the ``y`` of stage 10, and checks the three steps separately:
 
 It assumes a normalized input ``D`` with an exponent from -102 to 46,
 ``Vr >= 1`` and a normalized ``y`` with ``L < 34`` in stage 10. An input
-exponent down to -102 keeps the output exponent inside its 8 bits.
-``dv/mutants/M11_recip.sby`` (``mutants/sby/M11_recip``) proves on
-``mtf_kf_recip`` that ``y`` is normalized and ``L`` is the exponent of
-``S`` for every ``S``, and that ``(S + 3) y <= 65/64 * 2^(L+17)`` for every
-``S >= 253``. The seed table is mapped to logic in that proof, because a
-ROM left as memory starts with any contents in the induction step.
+exponent down to -102 keeps the output exponent inside its 8 bits, and
+``M11_engine.sby`` keeps every input at -84 or above. ``Vr >= 1`` holds
+because ``mtf_kf_prep`` forms ``max(VAR + MS, 1)``, which we read from the
+RTL and did not prove. ``dv/mutants/M11_recip.sby``
+(``mutants/sby/M11_recip``) proves on ``mtf_kf_recip`` that ``y`` is
+normalized and ``L`` is the exponent of ``S`` for every ``S``, and that
+``(S + 3) y <= 65/64 * 2^(L+17)`` for every ``S >= 253``. The seed table is
+mapped to logic in that proof, because a ROM left as memory starts with any
+contents in the induction step.
 
 The three steps are joined by hand, because multiplying a proven inequality
 by ``y`` relates products of different operands, which the solver does not
@@ -2256,11 +2278,9 @@ do. A trial that compared ``D'`` with ``D V y`` directly had not finished
 its induction step after 5 minutes. With ``S >= V - 3``, and ``V >= 256``
 so that ``S >= 253``, one update gives
 
-``D' <= W y 2^-(L+17) <= D V y 2^-(L+17) <= D (S + 3) y 2^-(L+17) <= 65/64 D``.
+``D' <= W y 2^-(L+17) <= D V y 2^-(L+17) <= D (S + 3) y 2^-(L+17) <= 65/64 D``,
 
-After five updates ``D`` is below ``(65/64)^5 = 1.081`` times the seed,
-inside the range of ``M11.sby``, and its exponent is at least
-``46 - 5 * 26 = -84``, inside the range of ``M11_step.sby``.
+which is the assumption of ``M11_engine.sby``.
 
 The premise ``S >= V - 3`` is not proven. It holds when the stored ``P`` is
 positive semidefinite, which the architecture notes derive from the
@@ -2314,11 +2334,25 @@ only while ``S >= V - 3`` holds in every update with a stub.
      - smtbmc bitwuzla, cover, depth 16
      - PASS
      - 22 s
+   * - ``M11_engine``, ``range``
+     - The range of ``D`` at every update input and in the P RAM word of
+       every busy slot
+     - smtbmc bitwuzla, prove, k-induction depth 18
+     - PASS
+     - 140 s
+   * - ``M11_engine``, ``cover``
+     - An input in the third round with a ``D`` above what one update
+       allows, after two rises through the P RAM
+     - smtbmc bitwuzla, cover, depth 36
+     - PASS
+     - 199 s
 
 The run times are the elapsed times that SBY reports for each task in one
-run of ``make mutants/sby/M11``, ``mutants/sby/M11_recip`` and
-``mutants/sby/M11_step`` with ``MUTANT_JOBS=1``, one proof after the other
-and the two tasks of a proof side by side, under a load average of 12 to 13.
+run of ``make mutants/sby/M11``, ``mutants/sby/M11_recip``,
+``mutants/sby/M11_step`` and ``mutants/sby/M11_engine`` with
+``MUTANT_JOBS=1``, one proof after the other and the two tasks of a proof
+side by side, under a load average of 11 to 13. The four targets took 43,
+35, 23 and 200 s of wall time.
 Earlier runs of ``mutants/sby/M11`` under a load average of 18 to 23 took
 0.9 to 2.3 min for ``clamp`` and 1.4 to 3.0 min for ``cover``. The proof
 of the overflow holds up to ``D = 1.75 * 2^62``. In a trial with that bound

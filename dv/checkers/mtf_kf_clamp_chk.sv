@@ -1,4 +1,4 @@
-// Bound assertions on the left shifts of the Kalman update: no 64-bit overflow, D inside its proven range.
+// Bound assertions on the left shifts of the Kalman update: no 64-bit overflow, D in range, S at least V - 3.
 
 module mtf_kf_clamp_chk (
     clk,
@@ -78,7 +78,8 @@ module mtf_kf_clamp_chk (
   endfunction
 
   // INPUT STATE
-  // The formal proof of the shifts (dv/mutants/M11.sby) assumes this.
+  // The formal proof of the shifts (dv/mutants/M11.sby) assumes this, and
+  // M11_engine.sby derives it from the rise per update while S >= V - 3.
   logic state_ok;
   assign state_ok = d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]);
 

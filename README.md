@@ -331,8 +331,7 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - M11 is proven equivalent only while S >= V - 3 in every Kalman update.
   That premise needs a positive semidefinite covariance, which every
   simulation asserts (`a_s_floor`, `a_cov_psd`) and no proof covers. The
-  joining of the two lemmas on D and the count of updates per fit are
-  argued by hand.
+  two lemmas on one update are joined by hand.
 - M24 is proven equivalent in the small configuration only, because at full
   size the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
