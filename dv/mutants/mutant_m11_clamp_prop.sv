@@ -78,8 +78,8 @@ module mutant_m11_clamp_prop (
   always_comb assume (rst_n == !init_reg);
 
   // INPUT STATE
-  // The state of a fit is the seed or the output of an earlier update, and
-  // the architecture notes bound the rise of D to about 1.2 % per update.
+  // M11_engine.sby proves this range from the rise of D per update, which
+  // M11_step.sby and M11_recip.sby bound while S >= V - 3.
   always_comb
     if (in_valid) assume (d_in_range(in_p[0+:KF_PS_W]) && d_in_range(in_p[KF_PS_W+:KF_PS_W]));
 
