@@ -247,9 +247,10 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - The header's `DROPPED` count saturates at 255, so after 256 or more
   events dropped in a row the next header's tag is not the last one plus
   one plus `DROPPED`, and the order properties make an exception at 255.
-- M11 is proven equivalent only under the assumed range of the stored
-  determinant D (at most 1.5 times its seed), which every simulation
-  asserts (`a_d_range`) and no proof covers.
+- M11 is proven equivalent only while `S >= V - 3` in every Kalman update,
+  a premise that needs a positive semidefinite covariance, which every
+  simulation asserts (`a_s_floor`, `a_cov_psd`) and no proof covers
+  (`make mutants/sby/M11` and its three lemmas).
 - M24 is proven equivalent in the small configuration only, because at full
   size the `stream_reg` partition of eqy does not fit in memory.
 - The mutant rows were drawn from files that were never committed, so
