@@ -123,13 +123,15 @@ SMALL_CASES :=
 include dv/cases.mk
 
 # The C++ of the benches is compiled file by file through ccache, the
-# evaluation code at -O1 and the rest without optimization. At -O0 throughout
-# the top bench builds in a third of the CPU time, but full_rate runs over six
-# times longer. The cache is in build/ unless CCACHE_DIR is set, so a run with an
-# empty HOME can use it.
+# evaluation code at -O1 and the rest without optimization, because at -O0
+# throughout full_rate runs over six times longer. The initial process of
+# tb_top is compiled without optimization as well (dv/tb/tb_top.mk). The
+# cache is in build/ unless CCACHE_DIR is set, so a run with an empty HOME
+# can use it.
 SIM_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
   --build-jobs $(VERILATOR_JOBS) -Irtl syn/lint.vlt $(COV_FLAGS) \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+TOP_SIM_FLAGS = $(SIM_FLAGS) -MAKEFLAGS --file=$(CURDIR)/dv/tb/tb_top.mk
 SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$(COV_DIR)/$@.dat
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
@@ -141,11 +143,12 @@ TOP_CHECKS := $(or $(addprefix top/,$(TOP_CASES)),top-none)
 SMALL_CHECKS := $(addprefix top_small/,$(SMALL_CASES))
 case_stim = $(if $(and $(STIM),$(filter $(1),$(CASE))),$(STIM),$(STIM.$(1)))
 
+# The builds of the top bench take longest, so they start first.
 ifdef CASE
 test: top/$(CASE)
 else
-test: $(MODEL_CHECKS) $(addprefix unit/,$(UNIT_TESTS) $(UNIT_FIRES_TESTS)) $(TOP_CHECKS) \
-  $(SMALL_CHECKS)
+test: top-build $(if $(SMALL_CASES),top_small-build) $(MODEL_CHECKS) \
+  $(addprefix unit/,$(UNIT_TESTS) $(UNIT_FIRES_TESTS)) $(TOP_CHECKS) $(SMALL_CHECKS)
 endif
 
 model/%:
@@ -208,7 +211,7 @@ $(foreach check,$(UNIT_FIRES_TESTS),$(eval $(call unit_fires,$(check))))
 top-build:
 	@mkdir -p build/top $(COV_DIR)/top; rm -f build/top/build.ok; \
 	if [ -f dv/tb/tb_top.f ]; then \
-	  if $(VERILATOR) $(SIM_FLAGS) -Idv/tb -Mdir build/top/obj --top-module tb_top -o Vtb_top \
+	  if $(VERILATOR) $(TOP_SIM_FLAGS) -Idv/tb -Mdir build/top/obj --top-module tb_top -o Vtb_top \
 	    -f dv/tb/tb_top.f > build/top/build.log 2>&1; then touch build/top/build.ok; \
 	  else echo "tb_top build failed (see build/top/build.log)"; \
 	    grep -m 5 -E '^%' build/top/build.log | sed 's/^/  /'; fi; fi
@@ -224,7 +227,7 @@ top/%: top-build
 top_small-build:
 	@mkdir -p build/top_small $(COV_DIR)/top_small; rm -f build/top_small/build.ok; \
 	if [ -f dv/tb/tb_top.f ]; then \
-	  if $(VERILATOR) $(SIM_FLAGS) -DMTF_SMALL -Idv/tb -Mdir build/top_small/obj --top-module tb_top \
+	  if $(VERILATOR) $(TOP_SIM_FLAGS) -DMTF_SMALL -Idv/tb -Mdir build/top_small/obj --top-module tb_top \
 	    -o Vtb_top -f dv/tb/tb_top.f > build/top_small/build.log 2>&1; then touch build/top_small/build.ok; \
 	  else echo "tb_top small build failed (see build/top_small/build.log)"; \
 	    grep -m 5 -E '^%' build/top_small/build.log | sed 's/^/  /'; fi; fi
@@ -547,7 +550,11 @@ gate-none:
 # and depth are in the .sby file.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
+# The longest proofs are listed first, so that they start first under make -j.
+FORMAL_LONG := contract_mtf_out out_frames contract_mtf_ht ht_readout_once kf_retire \
+  contract_mtf_link_rx contract_mtf_stub_buf event_once
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+FORMAL_PROOFS := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 .PHONY: formal formal-none
 formal: $(or $(addprefix formal/,$(FORMAL_PROOFS)),formal-none)
@@ -596,10 +603,16 @@ MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_SBY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.sby))))
 MUTANT_EQY_MEMORY ?= 6000000
 
-.PHONY: mutants mutants-run
+.PHONY: mutants mutants-run mutants-stimulus
 mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY)) $(addprefix mutants/sby/,$(MUTANT_SBY))
 
-mutants-run:
+# The stimulus of the rows' top-level tests is written by make before the
+# run, so that a make of test beside it (.ci/run) finds it written and does
+# not write the same files at the same time.
+MUTANT_CASES := $(sort $(shell sed -n 's|^ *M[0-9][0-9]*,.*,top/\([a-z0-9_]*\),.*|\1|p' dv/mutants/table.rst))
+mutants-stimulus: $(foreach case,$(MUTANT_CASES),$(CASE_DIR)/$(case)/gen.ok)
+
+mutants-run: mutants-stimulus
 	@mkdir -p build/mutants; \
 	export CCACHE_DIR=$${CCACHE_DIR:-$(CURDIR)/build/ccache} CCACHE_BASEDIR=$(CURDIR); \
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_JOBS) \

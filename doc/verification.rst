@@ -2345,16 +2345,24 @@ run.
 
 It then runs the six targets ``lint``, ``test``, ``elab``, ``coverage``,
 ``formal`` and ``mutants``, each into ``build/ci/<target>.log``, with
-``CI_JOBS`` jobs (``nproc`` by default):
+``CI_JOBS`` jobs (``nproc`` by default). Every target except ``coverage``
+starts at once, because each of them leaves cores idle for long stretches,
+for example in Verilator's front end, while a proof waits on one solver or
+while the rows of ``mutants`` wait on their shared build.
 
-- ``formal`` starts first and runs in the background for the whole run, one
-  proof at a time below eight jobs and a proof per four jobs above, because
-  each proof keeps one or two solver processes busy for a long time.
-- With four jobs or more, ``lint`` and ``elab`` run beside ``test``, whose
-  bench build leaves cores idle. With fewer they run after ``mutants``.
+- ``test`` gets all the jobs and starts the two builds of the top bench
+  before its other checks.
+- ``formal`` runs half of the jobs as proofs at a time, the longest first
+  (``FORMAL_LONG`` in the ``Makefile``).
+- ``mutants`` gets the other half as ``MUTANT_JOBS``, and ``lint`` and
+  ``elab`` get two jobs each.
 - ``coverage`` follows ``test`` and reads the data it left
-  (``COV_RERUN=0``), and ``mutants`` follows ``coverage`` with
-  ``MUTANT_JOBS`` set to the job count.
+  (``COV_RERUN=0``).
+
+Before that, ``make mutants-stimulus`` writes the stimulus of the top-level
+cases that the rows of ``dv/mutants/table.rst`` name. ``test`` and
+``mutants`` then find it written, so they never write the same file at the
+same time.
 
 Every check prints one line that starts with ``PASS``, ``FAIL`` or
 ``KNOWN-FAIL``, and the run counts these lines in all logs. A known failure

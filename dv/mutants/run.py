@@ -321,6 +321,8 @@ def compile_bench(work, bench, jobs, opt):
     with open(log, "a", encoding="utf-8") as out:
         make = ["make", "-C", obj, "-f", f"Vtb_{bench}.mk", f"-j{jobs}", f"OPT_FAST={opt}",
                 "OPT_SLOW=-O0", f"Vtb_{bench}"]
+        if bench == "top":
+            make.append(f"--file={os.path.abspath('dv/tb/tb_top.mk')}")
         cache = {"OBJCACHE": "ccache"} if shutil.which("ccache") else {}
         rc = subprocess.run(make, stdout=out, stderr=subprocess.STDOUT,
                             env=dict(os.environ, **cache)).returncode

@@ -1,0 +1,16 @@
+# Read by the make that Verilator runs in the object folder of tb_top.
+# The initial process of the bench is one coroutine of over 100,000 lines
+# that takes most of the build at -O1 and runs no faster for it, so its file
+# is compiled without optimization. The precompiled header was made at -O1,
+# which gcc refuses at -O0, so that file reads the plain header instead.
+
+# Without module inlining (dv/mutants/run.py) the process is in the file of
+# tb_top, and the first file of the root module holds hot trigger code.
+ifneq ($(wildcard $(VM_PREFIX)_tb_top__0.cpp),)
+INITIAL_OBJECT := $(VM_PREFIX)_tb_top__0.o
+else
+INITIAL_OBJECT := $(VM_PREFIX)___024root__0.o
+endif
+
+$(INITIAL_OBJECT): override OPT_FAST := -O0
+$(INITIAL_OBJECT): VK_PCH_I_FAST := $(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h

@@ -70,9 +70,11 @@ make formal
 The test command that CI runs is `.ci/run`. It checks the tools (Verilator
 with `verilator_coverage`, slang, Yosys with `read_slang`, Python 3 with
 NumPy, SymbiYosys, eqy and the solvers that the proofs name), installs ccache
-if it can, runs `make lint`, `make test`, `make elab`, `make coverage`,
-`make formal` and `make mutants`, and prints `N passed, N failed`. Known
-failures print `KNOWN-FAIL`, do not fail the run and are listed below.
+if it can, runs `make lint`, `make test`, `make elab`, `make formal` and
+`make mutants` side by side and `make coverage` after `make test`, and prints
+`N passed, N failed`. The CI section of `doc/verification.rst` gives how the
+jobs are shared. Known failures print `KNOWN-FAIL`, do not fail the run and
+are listed below.
 
 Its last run, on a clean clone of this tree before the layout figures of
 this README and the layer adjustment of `syn/fastroute.tcl` were added
