@@ -2328,8 +2328,13 @@ most of it in the 3,513 register and table writes at its start.
 ``empty_event`` has one write and three events and runs in about 1 s, so it
 was tried on every killed top-level row after these runs, and it is now the
 test of the four rows that it kills (M13, M15, M18 and M19). The rows of the
-unit benches take 0 to 17 s. The cold build of the top-level bench is about
-9 minutes of CPU, which is the larger part of a run from a clean clone.
+unit benches take 0 to 17 s. The cold build of the top-level bench was
+about 9 minutes of CPU, most of it in the one file that holds the bench's
+initial process. That file is now compiled without optimization
+(``dv/tb/tb_top.mk``). With two jobs on the loaded machine and a cold
+cache, ``make mutants-run MUTANT_JOBS=2 MUTANTS="M04 M07 M13"`` then built
+the ``ht``, ``kf`` and ``top`` benches in 307 s instead of 630 s, and took
+339 s in all instead of 655 s.
 
 Continuous integration
 ----------------------
@@ -2354,8 +2359,8 @@ while the rows of ``mutants`` wait on their shared build.
   before its other checks.
 - ``formal`` runs half of the jobs as proofs at a time, the longest first
   (``FORMAL_LONG`` in the ``Makefile``).
-- ``mutants`` gets the other half as ``MUTANT_JOBS``, and ``lint`` and
-  ``elab`` get two jobs each.
+- ``mutants`` gets half of the jobs as ``MUTANT_JOBS``, and ``lint`` and
+  ``elab`` get half of them each.
 - ``coverage`` follows ``test`` and reads the data it left
   (``COV_RERUN=0``).
 
