@@ -551,8 +551,8 @@ gate-none:
 SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
 # The longest proofs are listed first, so that they start first under make -j.
-FORMAL_LONG := contract_mtf_out out_frames contract_mtf_ht ht_readout_once kf_retire \
-  contract_mtf_link_rx contract_mtf_stub_buf event_once
+FORMAL_LONG := contract_mtf_out out_frames ht_readout_once contract_mtf_ht kf_retire \
+  contract_mtf_stub_collect contract_mtf_link_rx event_once contract_mtf_stub_buf
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_PROOFS := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
