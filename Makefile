@@ -550,7 +550,8 @@ gate-none:
 # and depth are in the .sby file.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
-# The longest proofs are listed first, so that they start first under make -j.
+# The proofs that took longest alone (make formal/<proof>) are listed first,
+# so that they start first under make -j.
 FORMAL_LONG := contract_mtf_out out_frames ht_readout_once contract_mtf_ht kf_retire \
   contract_mtf_stub_collect contract_mtf_link_rx event_once contract_mtf_stub_buf
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
