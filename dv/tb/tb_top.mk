@@ -1,8 +1,7 @@
-# Read by the make that Verilator runs in the object folder of tb_top.
-# The initial process of the bench is one coroutine of over 100,000 lines
-# that takes most of the build at -O1 and runs no faster for it, so its file
-# is compiled without optimization. The precompiled header was made at -O1,
-# which gcc refuses at -O0, so that file reads the plain header instead.
+# The initial process of the bench is one coroutine of over 100,000 lines,
+# which takes most of the build at -O1 and runs no faster for it, so its file
+# is compiled without optimization. gcc refuses the precompiled header that
+# was made at -O1 there, so that file reads the plain header.
 
 # Without module inlining (dv/mutants/run.py) the process is in the file of
 # tb_top, and the first file of the root module holds hot trigger code.
