@@ -2584,8 +2584,13 @@ most of it in the 3,513 register and table writes at its start.
 ``empty_event`` has one write and three events and runs in about 1 s, so it
 was tried on every killed top-level row after these runs, and it is now the
 test of the four rows that it kills (M13, M15, M18 and M19). The rows of the
-unit benches take 0 to 17 s. The cold build of the top-level bench is about
-9 minutes of CPU, which is the larger part of a run from a clean clone.
+unit benches take 0 to 17 s. The cold build of the top-level bench was
+about 9 minutes of CPU, most of it in the one file that holds the bench's
+initial process. That file is now compiled without optimization
+(``dv/tb/tb_top.mk``). With two jobs on the loaded machine and a cold
+cache, ``make mutants-run MUTANT_JOBS=2 MUTANTS="M04 M07 M13"`` then built
+the ``ht``, ``kf`` and ``top`` benches in 307 s instead of 630 s, and took
+339 s in all instead of 655 s.
 
 Continuous integration
 ----------------------
@@ -2601,16 +2606,24 @@ run.
 
 It then runs the six targets ``lint``, ``test``, ``elab``, ``coverage``,
 ``formal`` and ``mutants``, each into ``build/ci/<target>.log``, with
-``CI_JOBS`` jobs (``nproc`` by default):
+``CI_JOBS`` jobs (``nproc`` by default). Every target except ``coverage``
+starts at once, because each of them leaves cores idle for long stretches,
+for example in Verilator's front end, while a proof waits on one solver or
+while the rows of ``mutants`` wait on their shared build.
 
-- ``formal`` starts first and runs in the background for the whole run, one
-  proof at a time below eight jobs and a proof per four jobs above, because
-  each proof keeps one or two solver processes busy for a long time.
-- With four jobs or more, ``lint`` and ``elab`` run beside ``test``, whose
-  bench build leaves cores idle. With fewer they run after ``mutants``.
+- ``test`` gets all the jobs and starts the two builds of the top bench
+  before its other checks.
+- ``formal`` runs half of the jobs as proofs at a time, the longest first
+  (``FORMAL_LONG`` in the ``Makefile``).
+- ``mutants`` gets half of the jobs as ``MUTANT_JOBS``, and ``lint`` and
+  ``elab`` get half of them each.
 - ``coverage`` follows ``test`` and reads the data it left
-  (``COV_RERUN=0``), and ``mutants`` follows ``coverage`` with
-  ``MUTANT_JOBS`` set to the job count.
+  (``COV_RERUN=0``).
+
+Before that, ``make mutants-stimulus`` writes the stimulus of the top-level
+cases that the rows of ``dv/mutants/table.rst`` name. ``test`` and
+``mutants`` then find it written, so they never write the same file at the
+same time.
 
 Every check prints one line that starts with ``PASS``, ``FAIL`` or
 ``KNOWN-FAIL``, and the run counts these lines in all logs. A known failure

@@ -67,13 +67,14 @@ make formal
 ```
 
 CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
-`make elab`, `make coverage`, `make formal` and `make mutants`, and prints
-`N passed, N failed`. Known failures print `KNOWN-FAIL`, do not fail the run
-and are listed under Known issues. The last run printed `142 passed,
-0 failed` with no known failures, in 70 minutes on the loaded machine
-(`doc/verification.rst`, Continuous integration). The targets outside CI are
-`make accuracy`, `make synth`, `make area/<unit>`, `make pnr`, `make gate`
-and `make gate-rtl`.
+`make elab`, `make formal` and `make mutants` side by side and `make
+coverage` after `make test`, and prints `N passed, N failed`. Known
+failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
+issues. The last run printed `142 passed, 0 failed` with no known failures,
+in 70 minutes on the loaded machine, before the schedule and bench build
+changes described in `doc/verification.rst` (Continuous integration). The
+targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
+`make pnr`, `make gate` and `make gate-rtl`.
 
 ## Measured results
 
