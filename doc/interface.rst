@@ -17,9 +17,11 @@ Ports
 -----
 
 There is one clock. All inputs are sampled and all outputs change on the
-rising edge of ``clk``. The logic outside the block may use 30 % of the clock
-period (3.75 ns) on every input before the edge and on every output after it,
-so every port should be registered close to the block on the other side.
+rising edge of ``clk``, except that ``s_axis_tready`` and ``m_axis_tvalid``
+fall with a reset input (see `Resets`_). The logic outside the block may use
+30 % of the clock period (3.75 ns) on every input before the edge and on every
+output after it, so every port should be registered close to the block on the
+other side.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +348,9 @@ cycle before its first track.
      - Event sequence number, modulo 16, counted from reset
    * - ``[98:91]``
      - ``DROPPED``
-     - Events dropped whole since the previous header, saturating at 255
+     - Events dropped whole since the previous header, saturating at 255.
+       In the first header after a datapath reset it counts only the events
+       dropped after the reset.
    * - ``[107:99]``
      - ``N_STUBS``
      - Stubs stored for the event, all lanes, empty lanes counted as zero
@@ -805,6 +809,14 @@ their values, so a run can restart without reloading the tables.
 above. It also holds the datapath in reset, so it has every effect of
 ``rst_n`` as well. Table contents are never reset.
 
+A reset input that falls closes both streams at once. Let ``L0`` be the first
+rising edge of ``clk`` at which ``rst_n`` or ``presetn`` is sampled low while
+both were sampled high at the edge before. ``s_axis_tready`` and
+``m_axis_tvalid`` are low from the fall of the input on, without waiting for
+an edge, so no transfer happens on either stream at ``L0`` or later while the
+block is in reset. A beat that was on ``m_axis`` and not taken before ``L0``
+is withdrawn and never sent.
+
 Both resets pass through a two-flop synchronizer. Let ``E0`` be the first
 rising edge of ``clk`` at which the reset input is sampled high. The
 synchronized reset rises just after the next edge, ``E1``, and the logic
@@ -812,16 +824,81 @@ behind the ports leaves reset at the edge after that, ``E2``. So
 ``s_axis_tready`` is high, and ``pready`` can be high, from just after ``E1``
 on, and the first transfer that can complete does so at ``E2``, the first edge
 at which the logic is out of reset. Before that ``s_axis_tready`` and
-``pready`` are low. ``m_axis_tvalid`` is low in reset.
+``pready`` are low.
 
 After a datapath reset every lane discards beats until its next header, the
 slot timer is unlocked, and the event tag restarts at 0. No event released
-before the reset produces any more output. If the output had sent a header
-and its frame had not ended when the reset came, the first beat after reset
-is an abort trailer (``ABORT`` and ``tlast`` set, and the counts, ``EVENT_ID``
-and ``TAG`` zero), so that the receiver's packet is closed before the next header.
-This open-frame state is cleared only by a trailer transfer or by both resets
+before the reset produces any more output.
+
+Abort trailer
+~~~~~~~~~~~~~
+
+If the output had sent a header and its frame had not ended when the reset
+came, the first beat after the reset is an abort trailer, so that the
+receiver's packet is closed before the next header. It is presented from just
+after ``E2``, so with ``tready`` high it is transferred at the edge after
+``E2``. It has ``tlast`` and ``ABORT`` set and every other bit zero, that is
+``N_SENT``, ``N_CUT``, ``TRUNC``, ``EVENT_ID`` and ``TAG`` are 0. It sets
+``STATUS.OUT_ABORT``. It does not count as a truncated frame in ``TRUNC_CNT``
+or ``STATUS.OUT_TRUNC``. The header of the cut frame was sent with the
+event's full fields, and ``TRACK_CNT`` counts the track beats of the frame
+that were transferred before ``L0``.
+
+The open-frame state is cleared only by a trailer transfer or by both resets
 being low in the same cycle, so power-up never sends an abort trailer.
+
+Counts of events cut by a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` never changes a counter or a ``STATUS`` bit. The counts made before
+the reset stay, and an event cut by the reset counts nothing more. For an
+event with slot start ``S`` whose header was not sent before the reset, what
+has been counted depends on ``L0`` as follows. The full count is the one the event
+would have made without the reset, as given by its header fields and lane
+status codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Counts
+     - Full count when
+     - Nothing when
+     - Otherwise
+   * - ``EVENT_CNT``
+     - ``L0 >= S + 1``
+     - ``L0 <= S``
+     -
+   * - ``LANE_ERR_CNT``, ``STATUS.LANE_ERR``
+     - ``L0 >= S + 37``
+     - ``L0 <= S + 36``
+     -
+   * - ``STUB_DROP_CNT``, ``STATUS.STUB_DROP``
+     - ``L0 >= S + 46``
+     - ``L0 <= S``
+     - Part
+   * - ``EVT_DROP_CNT``, ``STATUS.EVT_DROP``, for an event dropped whole
+     - ``L0 >= S + D_OUT - 1``
+     - ``L0 <= S + D_OUT - 2``
+     -
+   * - ``CAND_OVF_CNT``, ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and the
+       ``STATUS`` bits ``CAND_OVF``, ``LIST_FULL``, ``FIT_DROP``,
+       ``TRACK_OVF``, ``KF_SAT``
+     - ``L0 >= S + D_OUT``
+     - ``L0 <= S``
+     - Part
+
+A part is anything from nothing to the full count, because these counts are
+made as the event's stubs are looked up and its candidates and fits are
+processed. An event is dropped whole when it reaches ``S + 46`` with 16
+records held (see `Back-pressure`_), where the records of events neither sent
+nor dropped count as held. It is counted only when it becomes due, like the
+``DROPPED`` field that reports it, so a reset before then loses the event and
+its count together. ``TRACK_CNT``, ``TRUNC_CNT`` and ``LATE_FRAME_CNT`` count
+the beats and headers transferred before ``L0``.
+
+``presetn`` clears every counter and ``STATUS``, so after it the counts
+start again from the events after the reset.
 
 Small configuration
 -------------------

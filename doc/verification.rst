@@ -97,6 +97,12 @@ its name unless a plusarg names them:
      - Idle cycles between APB transfers. At 0, the default of
        ``apb_back_to_back``, every transfer's setup phase follows the
        previous access phase with ``psel`` held high
+   * - ``+cut_event``, ``+cut_offset``
+     - the case's own
+     - Event of the first stimulus and edge after its ``S`` at which a
+       reset rule case (``reset_dp_counts`` and the four after it in
+       ``dv/cases.mk``) samples ``rst_n`` low. Meant for probing the edges of
+       the count rules by hand, since the case's purpose checks then fail
    * - ``+trace``
      - off
      - Prints every lane header and trailer accepted and every output beat
@@ -170,23 +176,31 @@ Checks
   event's last input trailer, leaving out trailers after ``S + 34``. It must
   not exceed 320 cycles when ``tready`` has been high since the frame was
   due. The worst value is printed.
-- ``m_axis_tvalid`` and ``s_axis_tready`` must be low from the third cycle
-  after a reset input is sampled low until the block leaves reset, and
-  ``s_axis_tready`` must be high whenever both reset inputs have been high
-  for four cycles. The synchronizers may assert reset at once. ``pready`` must be low
-  while ``presetn`` holds the register file in reset.
+- ``m_axis_tvalid`` and ``s_axis_tready`` must be low at ``L0``, the first
+  edge that samples a reset input low, and at every edge after it until the
+  block leaves reset, and ``s_axis_tready`` must be high whenever both reset
+  inputs have been high for four cycles. ``pready`` must be low while
+  ``presetn`` holds the register file in reset.
 - After a reset that cut an open frame, the first beat must be the abort
-  trailer: ``tlast`` and ``ABORT`` set, every other bit zero. No abort
+  trailer: ``tlast`` and ``ABORT`` set, every other bit zero, on the port at
+  the edge after ``E2``, with ``m_axis_tvalid`` low at ``E2``. No abort
   trailer may appear otherwise, power-up included. Since its ``TRUNC`` is
   clear, the bench does not count it as a truncated frame in ``TRUNC_CNT``
   or ``STATUS.OUT_TRUNC``.
 - Counters must lie in the range given by the expected headers and the
-  received beats. The range is exact when no reset cut the run. It widens
-  for events that were in flight at a reset. ``LIST_FULL_CNT`` and
-  ``FIT_DROP_CNT`` count stub matches and fit jobs, so the headers only
-  bound them from below, and the case's counts file from the model gives
-  their values (see `Test plan`_). ``LATE_FRAME_CNT`` must equal the bench
-  timer's count.
+  received beats. The range is exact when no reset cut the run. For an event
+  that ``rst_n`` cut before its frame was sent, the bench applies the table
+  of the interface specification (Resets, Counts of events cut by a reset)
+  to ``L0`` and the event's slot start in the bench timer. ``EVENT_CNT``,
+  ``LANE_ERR_CNT`` and ``EVT_DROP_CNT`` are then exact, and the other counts
+  are exact outside the edges where the table allows a part.
+  ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` count stub matches and fit jobs, so
+  the headers only bound them from below, and the case's counts file from
+  the model gives their values (see `Test plan`_). ``LATE_FRAME_CNT`` must
+  equal the bench timer's count.
+- The first header after a reset must have ``DROPPED`` 0 unless the output
+  dropped an event after the reset. The events dropped before an ``rst_n``
+  reset are found from the records held when each reached ``S + 46``.
 - Every ``STATUS`` bit that an event or a late frame caused must be set, and
   no bit may be set without a cause. ``KF_SAT`` may also be set by a fit
   that was not selected, so it is taken from the counts file, which covers
@@ -263,14 +277,36 @@ third cycle of the reset, and it must be taken at ``E2`` exactly and
 discarded. The cases with ``tready`` low check that exactly one abort trailer
 was sent after the reset, or none when both inputs were low together.
 
-The interface specification does not say in which cycle after a reset input
-falls the ports close (the synchronizers may assert reset at once or two
-edges later), how many cycles after ``E2`` the abort trailer is presented, or
-how much of the counting of an event cut in flight was done. The bench
-therefore allows either closing edge, takes the abort trailer whenever it
-comes before the next header, and keeps the counts of a cut event as a range
-(see `Test plan`_). In the runs of these cases the abort trailer was presented
-in the cycle after ``E2``.
+Every reset case checks that both streams close at ``L0`` and that an abort
+trailer owed is on the port at the edge after ``E2``. Five more ``rst_n``
+cases place the reset at a chosen edge against the slot start ``S`` of one
+event of the first stimulus, so that the rules of the interface specification
+(Resets) are met exactly at their edges. ``tready`` is high from ``E0`` on, so
+an abort trailer owed must be taken at ``E2 + 1``. At the end the bench
+prints ``EVENT_CNT``, ``STUB_DROP_CNT``, ``EVT_DROP_CNT`` and every
+``LANE_ERR_CNT`` with the expected range.
+
+- ``reset_dp_counts`` has a lane error in every event from event 5 to
+  event 18, of every kind but a late frame, and one stub per event on a bank
+  that its lane does not own. The reset is sampled low at ``S + 37`` of
+  event 12, which is ``S + 1`` of event 13. So event 12's lane errors and
+  event 13 must be counted, event 11's dropped stub in full, and event 12's
+  dropped stub may be. None of these events has been sent.
+- ``reset_dp_counts_before`` runs the same stimulus with the reset one edge
+  earlier, so that neither event 12's lane errors nor event 13 may be
+  counted.
+- ``reset_dp_counts_stubs`` runs it with the reset at ``S + 46`` of event 12,
+  where its dropped stub must be counted.
+- ``reset_dp_dropped`` holds ``tready`` low from the header of frame 1 on.
+  Sixteen records are then held when event 17 reaches ``S + 46``, so it and
+  every later event are dropped whole. The reset is sampled low at
+  ``S + D_OUT - 1`` of event 19, so exactly events 17, 18 and 19 count in
+  ``EVT_DROP_CNT``, and the first header after the reset must have
+  ``DROPPED`` 0.
+- ``reset_dp_close`` holds an output beat for 3 cycles and lowers ``rst_n``
+  so that it is sampled low at ``S`` of an event, while every lane presents
+  a beat of its frame. Neither stream may take a beat at ``L0``, and the
+  event may not count in ``EVENT_CNT``.
 
 Register unit bench
 ~~~~~~~~~~~~~~~~~~~
@@ -460,10 +496,10 @@ run sees. The reset cases need a second file for the events after the reset
   counters and ``STATUS``, so only the events after it are counted, and the
   check is exact.
 - A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
-  ``reset_dp_edges``) keeps them,
-  and the model cannot say how much of an event cut in flight was counted.
-  Such an event has done only part of its work, so the count of the first
-  stimulus lies between the header bound when the reset came and the model's
+  ``reset_dp_edges`` and the five reset rule cases) keeps them. The counts of
+  an event cut in flight follow the table of the interface specification
+  (Resets). ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` of the first stimulus
+  then lie between the header bound when the reset came and the model's
   count of the whole first stimulus. ``KF_SAT`` must be set when a header
   before the reset flagged it, and may be set when the model saturates a fit
   of the first stimulus.
@@ -818,6 +854,31 @@ vector generator on 20 runs of 20 overlapping events each.
        throughout: the abort trailer owed after ``rst_n`` is the first beat
        after ``presetn``
      - Passes in ``make top/reset_dp_then_apb``
+   * - ``reset_dp_counts``
+     - ``rst_n`` alone at ``S + 37`` of an event, after lane errors of every
+       kind but a late frame and a dropped stub in every event around it:
+       ``EVENT_CNT``, ``LANE_ERR_CNT`` and ``STUB_DROP_CNT`` of the events
+       cut in flight as the interface specification gives them
+     - Passes in ``make top/reset_dp_counts``
+   * - ``reset_dp_counts_before``
+     - As ``reset_dp_counts``, one edge earlier: the cut event's lane errors
+       and the next event not counted
+     - Passes in ``make top/reset_dp_counts_before``
+   * - ``reset_dp_counts_stubs``
+     - As ``reset_dp_counts``, at ``S + 46``: every dropped stub of the cut
+       event counted
+     - Passes in ``make top/reset_dp_counts_stubs``
+   * - ``reset_dp_dropped``
+     - ``rst_n`` alone while ``tready`` has been low long enough for events
+       to be dropped whole: the three dropped events that became due counted
+       in ``EVT_DROP_CNT``, ``DROPPED`` 0 in the first header after the
+       reset, abort trailer at ``E2 + 1``
+     - Passes in ``make top/reset_dp_dropped``
+   * - ``reset_dp_close``
+     - ``rst_n`` alone at an event's ``S``, with a beat on every lane and an
+       output beat held: both streams closed from ``L0``, abort trailer with
+       every field but ``ABORT`` zero taken at ``E2 + 1``
+     - Passes in ``make top/reset_dp_close``
    * - ``lane_second_header``
      - A frame's header sent again before its trailer, 1, 3, 5, 8 and 9
        cycles after the first: the first frame ``TRUNCATED``, the second a

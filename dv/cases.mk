@@ -65,6 +65,14 @@ TOP_CASES += lane_second_header
 TOP_CASES += lane_reserved_bits
 TOP_CASES += slot_unlock
 
+# Reset rules: counts of the events that rst_n cuts, DROPPED after it, the
+# edge at which the ports close and the abort trailer
+TOP_CASES += reset_dp_counts
+TOP_CASES += reset_dp_counts_before
+TOP_CASES += reset_dp_counts_stubs
+TOP_CASES += reset_dp_dropped
+TOP_CASES += reset_dp_close
+
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
@@ -90,6 +98,10 @@ $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 
 # apb_back_to_back runs the script of apb_regs
 $(CASE_DIR)/apb_back_to_back/gen.ok: dv/tests/cases/apb_regs.sh
+
+# These two run the script of reset_dp_counts
+$(CASE_DIR)/reset_dp_counts_before/gen.ok: dv/tests/cases/reset_dp_counts.sh
+$(CASE_DIR)/reset_dp_counts_stubs/gen.ok: dv/tests/cases/reset_dp_counts.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

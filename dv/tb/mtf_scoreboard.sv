@@ -7,6 +7,13 @@ package mtf_scoreboard_pkg;
   localparam longint unsigned UNBOUNDED = 64'd1 << 40;
   localparam int unsigned CNT8_MAX = (1 << CNT8_W) - 1;
 
+  // First edge, after S, that may sample rst_n low for an event's count to
+  // stay when the datapath reset cuts it
+  localparam integer CUT_EVENT = 1;  // EVENT_CNT
+  localparam integer CUT_LANE = 37;  // LANE_ERR_CNT, lane status final
+  localparam integer CUT_STUB_FULL = 46;  // STUB_DROP_CNT, every dropped stub
+  localparam integer CUT_DROP = D_OUT - 1;  // EVT_DROP_CNT, dropped event due
+
   class mtf_scoreboard;
     slot_timer timer;
 
@@ -24,6 +31,9 @@ package mtf_scoreboard_pkg;
     bit any_trailer;
     longint unsigned last_trailer;  // transfer cycle of the latest trailer
     bit abort_pending;
+    longint unsigned abort_first;  // abort trailer presented
+    longint unsigned abort_cycle;  // abort trailer taken
+    int header_dropped;  // DROPPED of the latest header
 
     // FIGURES
     int frames_received;
@@ -109,23 +119,20 @@ package mtf_scoreboard_pkg;
       end
     endfunction
 
-    // Called once the datapath is surely in reset (rst_n or presetn sampled
-    // low three cycles earlier). Frames not yet output are lost.
+    // Called once the datapath is in reset, with the edge that first sampled
+    // a reset input low. Frames not yet output are lost, and each event in
+    // flight counts what the reset let it count.
     function void datapath_reset(longint unsigned reset_low, bit both_low);
-      int released_sure = timer.released_before(reset_low);
-      int released_max = timer.released_before(reset_low + RESET_SYNC_CYCLES + 1);
+      bit dropped[];
       if (frame_open && !both_low) abort_pending = 1'b1;
       if (both_low) abort_pending = 1'b0;
       frame_open = 1'b0;
-      for (int i = next; i < expected.size(); i++) begin
-        if (i < released_sure) count_frame(expected[i], 1'b1, 1'b0);
-        else if (i < released_max) count_frame(expected[i], 1'b0, 1'b0);
-      end
-      // Events dropped at the output but not yet reported by a header.
-      if (released_max > next) add_count(REG_EVT_DROP_CNT, 0, released_max - next);
-      if (released_max > next) add_status(ST_EVT_DROP, 1'b0);
-      note($sformatf("datapath reset: %0d of %0d expected frames output, %0d to %0d released",
-                     next, expected.size(), released_sure, released_max));
+      drops_before(reset_low, dropped);
+      for (int i = next; i < expected.size() && i < timer.windows.size(); i++)
+        cut_frame(expected[i], timer.windows[i].slot_start, reset_low,
+                  dropped[i-next] && reset_low >= timer.windows[i].slot_start + CUT_DROP);
+      note($sformatf("datapath reset at edge %0d: %0d of %0d expected frames output, %0d released",
+                     reset_low, next, expected.size(), timer.windows.size()));
       expected.delete();
       next = 0;
       timer.reset();
@@ -134,6 +141,80 @@ package mtf_scoreboard_pkg;
     function void register_reset();
       clear_counts();
       timer.clear_late();
+    endfunction
+
+    // COUNTS OF AN EVENT CUT BY A DATAPATH RESET
+    function void cut_frame(out_frame frame, longint unsigned slot_start,
+                            longint unsigned reset_low, bit dropped);
+      int n;
+      bit stubs_full;
+      bit stubs_some;
+      bit due;
+      if (reset_low >= slot_start + CUT_EVENT) add_count(REG_EVENT_CNT, 1, 1);
+      if (reset_low >= slot_start + CUT_LANE)
+        for (int lane = 0; lane < N_LANE; lane++)
+          if (frame.lane_status(lane) != LSTAT_OK) begin
+            add_count(REG_LANE_ERR_CNT + 4 * lane, 1, 1);
+            add_status(ST_LANE_ERR_LSB + lane, 1'b1);
+          end
+      n = int'(frame.header[HEAD_N_STUB_DROP_LSB+:CNT8_W]);
+      stubs_full = reset_low >= slot_start + CUT_STUB_FULL;
+      stubs_some = reset_low > slot_start;
+      if (n != 0 && stubs_some) begin
+        add_count(REG_STUB_DROP_CNT, stubs_full ? n : 0, n == CNT8_MAX ? UNBOUNDED : n);
+        add_status(ST_STUB_DROP, stubs_full);
+      end
+      if (dropped) begin
+        add_count(REG_EVT_DROP_CNT, 1, 1);
+        add_status(ST_EVT_DROP, 1'b1);
+        frames_dropped++;
+      end
+      if (!stubs_some) return;
+      due = reset_low >= slot_start + D_OUT;
+      if (frame.header[HEAD_CAND_OVF_BIT]) begin
+        add_count(REG_CAND_OVF_CNT, due, 1);
+        add_status(ST_CAND_OVF, due);
+      end
+      if (frame.header[HEAD_LIST_FULL_BIT]) begin
+        add_count(REG_LIST_FULL_CNT, due, UNBOUNDED);
+        add_status(ST_LIST_FULL, due);
+      end
+      if (frame.header[HEAD_FIT_DROP_BIT]) begin
+        add_count(REG_FIT_DROP_CNT, due, UNBOUNDED);
+        add_status(ST_FIT_DROP, due);
+      end
+      if (frame.header[HEAD_TRACK_OVF_BIT]) add_status(ST_TRACK_OVF, due);
+      if (frame.header[HEAD_SAT_BIT]) add_status(ST_KF_SAT, due);
+    endfunction
+
+    function longint unsigned at_record(int index);
+      longint unsigned at;
+      void'(record_cycle(index, at));
+      return at;
+    endfunction
+
+    // Events not yet output that the output dropped whole before the reset.
+    // An event reaching S + 46 finds held the records of the earlier frames
+    // whose trailer has not been presented, and of the earlier events that
+    // were neither output nor dropped. A dropped event is counted only when
+    // it becomes due, so the count of one not yet due is lost with the reset.
+    function void drops_before(longint unsigned reset_low, ref bit dropped[]);
+      longint unsigned at;
+      longint unsigned earlier;
+      int held;
+      dropped = new[expected.size() > next ? expected.size() - next : 0];
+      for (int i = next; i < expected.size(); i++) begin
+        if (i >= timer.windows.size() || reset_low < at_record(i)) break;
+        at = at_record(i);
+        held = 0;
+        for (int j = 0; j < i; j++)
+          if (j < next) begin
+            if (header_first[j] != 0 && record_cycle(j, earlier) && earlier <= at
+                && (trailer_first[j] == 0 || trailer_first[j] > at))
+              held++;
+          end else if (!dropped[j-next]) held++;
+        dropped[i-next] = held >= RECORD_DEPTH;
+      end
     endfunction
 
     // COUNTERS OF ONE EVENT
@@ -268,6 +349,7 @@ package mtf_scoreboard_pkg;
 
       // Dropped events
       dropped = found - next;
+      header_dropped = int'(received.data[HEAD_DROPPED_LSB+:CNT8_W]);
       if (received.data[HEAD_DROPPED_LSB+:CNT8_W] != (dropped > CNT8_MAX ? CNT8_MAX : dropped))
         error($sformatf("header of frame %0d: DROPPED %0d, %0d frames skipped", found,
                         received.data[HEAD_DROPPED_LSB+:CNT8_W], dropped));
@@ -375,6 +457,8 @@ package mtf_scoreboard_pkg;
         abort_pending = 1'b0;
         aborts++;
         add_status(ST_OUT_ABORT, 1'b1);
+        abort_first = received.first;
+        abort_cycle = received.cycle;
         note($sformatf("abort trailer %032h presented in cycle %0d, taken in cycle %0d",
                        received.data, received.first, received.cycle));
         if (received.data != OUT_DATA_W'(1) << TRAIL_ABORT_BIT)

@@ -1877,7 +1877,8 @@ module tb_top;
         && case_name != "reset_apb_edges" && case_name != "reset_apb_write"
         && case_name != "reset_both" && case_name != "reset_dp_edges"
         && case_name != "reset_apb_mid_frame" && case_name != "reset_both_edges"
-        && case_name != "reset_overlap" && case_name != "reset_dp_then_apb") begin
+        && case_name != "reset_overlap" && case_name != "reset_dp_then_apb"
+        && !reset_rule_case(case_name)) begin
       error($sformatf("unknown case %s", case_name));
       return;
     end
@@ -1902,7 +1903,264 @@ module tb_top;
     else if (case_name == "reset_both_edges") run_reset(RESET_BOTH);
     else if (case_name == "reset_overlap") run_reset(RESET_OVERLAP);
     else if (case_name == "reset_dp_then_apb") run_reset(RESET_SEQUENCE);
+    else if (reset_rule_case(case_name)) run_reset_rules();
     else run_stim_case();
+  endtask
+
+  // RESET CLOSE AND ABORT TRAILER
+  // L0 is the first edge that samples a reset input low while both were high
+  // at the edge before, and E2 the second edge after the first edge that
+  // samples both high again. Both streams are closed from L0 to E2, and an
+  // abort trailer owed is on the port from E2 + 1.
+  localparam integer ABORT_DELAY = 1;  // E2 to the first edge with the abort trailer on the port
+
+  longint unsigned close_edge;  // L0 of the latest reset
+  longint unsigned reopen_edge;  // E2 of the latest reset
+  bit closing;  // from L0 to E2
+  bit abort_checked;
+  bit [1:0] close_fault;
+
+  function automatic void close_rule(int index, bit violated, string message);
+    if (violated && !close_fault[index]) error(message);
+    close_fault[index] = violated;
+  endfunction
+
+  always @(posedge clk) begin
+    if (bench_reset) begin
+      closing = 1'b0;
+      close_edge = 0;
+      reopen_edge = 0;
+      abort_checked = 1'b1;
+      close_fault = '0;
+    end else begin
+      if (!(rst_n && presetn) && both_history[0] && !closing) begin
+        closing = 1'b1;
+        close_edge = cycle;
+      end
+      if (closing && rst_n && presetn && both_history[0] && both_history[1]) begin
+        closing = 1'b0;
+        reopen_edge = cycle;
+        abort_checked = 1'b0;
+      end
+      if (closing) begin
+        close_rule(0, s_axis_tready != '0,
+                   $sformatf("s_axis_tready %03h at edge L0 + %0d, in reset", s_axis_tready,
+                             cycle - close_edge));
+        close_rule(1, m_axis_tvalid,
+                   $sformatf("m_axis_tvalid high at edge L0 + %0d, in reset", cycle - close_edge));
+      end
+
+      if (!closing && !abort_checked && cycle >= reopen_edge + ABORT_DELAY) begin
+        abort_checked = 1'b1;
+        if (sb.abort_pending
+            && !(m_axis_tvalid && m_axis_tuser == OBEAT_TRAILER && m_axis_tlast
+                 && m_axis_tdata == OUT_DATA_W'(1) << TRAIL_ABORT_BIT))
+          error($sformatf("no abort trailer on m_axis at edge E2 + %0d (%0d)", ABORT_DELAY, cycle));
+      end
+      if (!closing && !abort_checked && m_axis_tvalid)
+        error($sformatf("m_axis_tvalid high at edge E2 + %0d, before the abort trailer is due",
+                        cycle - reopen_edge));
+    end
+  end
+
+  // RESET RULE CASES
+  // rst_n alone at an edge placed against the slot start S of one event of
+  // the first stimulus, then the second stimulus from the first cycle with
+  // rst_n high and tready high from that cycle on.
+  localparam integer COUNT_EVENT = 12;  // reset_dp_counts* cut this event
+  localparam integer DROPS_BEFORE = 3;  // events dropped whole before the reset
+  localparam integer CLOSE_OFFSET = 0;  // reset_dp_close, edges after S
+
+  function automatic bit reset_rule_case(string name);
+    return name == "reset_dp_counts" || name == "reset_dp_counts_before"
+        || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped" || name == "reset_dp_close";
+  endfunction
+
+  task automatic wait_window(int index);
+    while (!verdict_done && timer.windows.size() <= index) @(negedge clk);
+  endtask
+
+  task automatic run_reset_rules();
+    stimulus pre;
+    stimulus post;
+    out_frame pre_frames[$];
+    out_frame post_frames[$];
+    longint unsigned low_edge;
+    longint unsigned release_edge;
+    longint unsigned open_edge;
+    longint unsigned offset;
+    int cut_event;
+    int cut_offset;
+    int output_next;
+    int dropped_before;
+    int frames_before;
+    int lanes_bad;
+    bit abort_owed;
+    pre = new;
+    post = new;
+    if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
+    if (!load_phase(post_stim_path, post_exp_path, post, post_frames)) return;
+    require(pre.write_addr == post.write_addr && pre.write_data == post.write_data,
+            "use the same configuration before and after the reset");
+    cut_loaded = load_counts(counts_path);
+    require(cut_loaded, "come with the model's counts of the first stimulus");
+    cut_list_full = exact_list_full;
+    cut_fit_drop = exact_fit_drop;
+    cut_kf_sat = exact_kf_sat;
+    watchdog_limit = cycle + run_length(pre) + run_length(post);
+    apply_config(pre, 1'b0);
+    sb.start_phase(pre_frames);
+    first_slot = cycle + CONFIG_GAP;
+    pre.schedule(first_slot);
+
+    // Reset edge
+    cut_event = COUNT_EVENT;
+    cut_offset = CUT_LANE;
+    if (case_name == "reset_dp_counts_before") cut_offset = CUT_LANE - 1;
+    if (case_name == "reset_dp_counts_stubs") cut_offset = CUT_STUB_FULL;
+    if (case_name == "reset_dp_dropped") begin
+      // tready low from the header of frame 1 on, so that 16 records are held
+      // when event 17 reaches S + 46 and it is dropped with every later one
+      while (!verdict_done && !(sb.frame_open && sb.open_index == 1)) @(negedge clk);
+      sink_hold = 1'b1;
+      cut_event = 1 + RECORD_DEPTH + DROPS_BEFORE - 1;
+      cut_offset = CUT_DROP;
+    end
+    if (case_name == "reset_dp_close") begin
+      // An output beat held for 3 cycles, and at S a beat on every lane
+      while (!verdict_done && cycle < traffic_end(pre, first_slot)
+             && !(sb.frame_open && sb.next > pre_frames.size() / 2
+                  && sb.expected[sb.open_index].n_tracks() >= 2))
+        @(negedge clk);
+      sink_hold = 1'b1;
+      wait_until(cycle + 3);
+      cut_event = 0;
+      while (!verdict_done && (timer.windows.size() <= cut_event
+                               || timer.windows[cut_event].slot_start + CLOSE_OFFSET <= cycle)) begin
+        if (timer.windows.size() > cut_event) cut_event++;
+        else @(negedge clk);
+      end
+      cut_offset = CLOSE_OFFSET;
+    end
+    if ($value$plusargs("cut_event=%d", cut_event)) note($sformatf("cut_event %0d", cut_event));
+    if ($value$plusargs("cut_offset=%d", cut_offset)) note($sformatf("cut_offset %0d", cut_offset));
+    require(cut_event < pre_frames.size(), "hold the event that the reset cuts");
+    if (cut_event >= pre_frames.size()) return;
+    wait_window(cut_event);
+    low_edge = timer.windows[cut_event].slot_start + cut_offset;
+    if (low_edge <= cycle) error("bench: reset edge already passed");
+
+    // Reset pulse
+    wait_until(low_edge);
+    if (case_name == "reset_dp_close")
+      require(s_axis_tvalid == '1 && m_axis_tvalid && !m_axis_tready,
+              "present a beat on every lane and on m_axis at L0");
+    rst_n = 1'b0;
+    lane_flush = '{default: 1'b1};
+    note($sformatf("rst_n low from cycle %0d, S of event %0d + %0d", low_edge, cut_event,
+                   cut_offset));
+    wait_until(low_edge + RESET_SYNC_CYCLES);
+    drain_logs();
+    output_next = sb.next;
+    abort_owed = sb.frame_open;
+    dropped_before = sb.frames_dropped;
+    sb.datapath_reset(low_edge, 1'b0);
+    dropped_before = sb.frames_dropped - dropped_before;
+    frames_before = sb.frames_received;
+    sb.start_phase(post_frames);
+    cut_list_full_min = sb.count_min[REG_LIST_FULL_CNT];
+    cut_fit_drop_min = sb.count_min[REG_FIT_DROP_CNT];
+    cut_kf_sat_must = sb.status_must[ST_KF_SAT];
+    exact_loaded = load_counts(post_counts_path);
+    require(exact_loaded, "come with the model's counts after the reset");
+    release_edge = low_edge + RESET_CYCLES;
+    open_edge = release_edge + RESET_SYNC_CYCLES;
+    fork
+      begin
+        wait_until(release_edge);
+        sink_hold = 1'b0;
+      end
+    join_none
+
+    // What the case is about
+    lanes_bad = 0;
+    for (int lane = 0; lane < N_LANE; lane++)
+      if (pre_frames[cut_event].lane_status(lane) != LSTAT_OK) lanes_bad++;
+    if (case_name != "reset_dp_dropped" && case_name != "reset_dp_close") begin
+      require(output_next <= cut_event - 1 && lanes_bad != 0
+              && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
+              && pre_frames[cut_event-1].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0,
+              "cut two events with lane errors and dropped stubs before their frames");
+    end
+    if (case_name == "reset_dp_dropped")
+      require(dropped_before == DROPS_BEFORE && abort_owed,
+              $sformatf("drop %0d events whole before the reset (%0d)", DROPS_BEFORE,
+                        dropped_before));
+    if (case_name == "reset_dp_close") require(abort_owed, "cut an open frame");
+
+    // Second stimulus, first lane beat on the port in the first cycle with rst_n high
+    offset = EVENT_PERIOD;
+    foreach (post.frames[i]) begin
+      if (post.frames[i].event_index != 0) continue;
+      for (int j = 0; j < post.frames[i].idle.size(); j++)
+        if (!post.frames[i].idle[j]) begin
+          if (post.frames[i].skew + j < offset) offset = post.frames[i].skew + j;
+          j = post.frames[i].idle.size();
+        end
+    end
+    first_slot = release_edge - offset;
+    wait_until(release_edge - 1);
+    post.schedule(first_slot);
+    lane_watch = 1'b1;
+    lane_watch_from = release_edge;
+    wait_until(release_edge);
+    rst_n = 1'b1;
+    wait_until(open_edge + 1);
+    drain_logs();
+    if (lane_watch || lane_watch_seen != open_edge)
+      error($sformatf("first lane beat after rst_n rose accepted in cycle %0d, expected %0d",
+                      lane_watch ? 0 : lane_watch_seen, open_edge));
+    lane_watch = 1'b0;
+
+    // Abort trailer taken at E2 + 1, tready being high from E0 on
+    wait_until(open_edge + ABORT_DELAY + 1);
+    drain_logs();
+    if (abort_owed && (sb.aborts != 1 || sb.abort_cycle != open_edge + ABORT_DELAY))
+      error($sformatf("%0d abort trailers, the last taken in cycle %0d, expected one in %0d",
+                      sb.aborts, sb.abort_cycle, open_edge + ABORT_DELAY));
+    if (abort_owed) note($sformatf("abort trailer taken in cycle %0d, E2 + %0d", sb.abort_cycle,
+                                   sb.abort_cycle - open_edge));
+
+    // DROPPED of the first header after the reset
+    if (case_name == "reset_dp_dropped") begin
+      wait_frames(frames_before + 1);
+      drain_logs();
+      if (sb.header_dropped != 0)
+        error($sformatf("first header after the reset has DROPPED %0d, expected 0",
+                        sb.header_dropped));
+      note($sformatf("first header after the reset: DROPPED %0d, %0d events dropped before it",
+                     sb.header_dropped, dropped_before));
+    end
+
+    wait_traffic_end(post, first_slot);
+    sb.finish_phase();
+    apply_exact_counts();
+    check_outcome();
+    end_checks();
+    note_counts();
+  endtask
+
+  // The counters that the reset rules fix, as read at the end
+  task automatic note_counts();
+    int unsigned addresses[$];
+    logic [31:0] data;
+    addresses = '{REG_EVENT_CNT, REG_STUB_DROP_CNT, REG_EVT_DROP_CNT};
+    for (int lane = 0; lane < N_LANE; lane++) addresses.push_back(REG_LANE_ERR_CNT + 4 * lane);
+    foreach (addresses[i]) begin
+      apb.read(addresses[i], data);
+      note($sformatf("%s reads %0d, expected %0d to %0d", counter_name(addresses[i]), data,
+                     sb.count_min[addresses[i]], sb.count_max[addresses[i]]));
+    end
   endtask
 
   // MAIN

@@ -1,0 +1,15 @@
+#!/usr/bin/env bash
+# rst_n alone inside a stub window while an output beat is held: the edge at
+# which the ports close, and the abort trailer after the reset.
+set -euo pipefail
+dir=$1
+python3 model/toysim.py --events 20 --seed 75 --muons 10 --noise 100 --out "$dir/stim.hex"
+python3 model/toysim.py --events 10 --seed 76 --muons 10 --noise 100 --out "$dir/after.hex"
+{
+  grep '^C' "$dir/stim.hex"
+  grep -v '^C' "$dir/after.hex"
+} > "$dir/stim_post.hex"
+python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
+python3 model/mtf_model.py "$dir/stim_post.hex" --out "$dir/stim_post.exp"
+python3 model/case_stim.py counts --stim "$dir/stim.hex" > "$dir/stim.cnt"
+python3 model/case_stim.py counts --stim "$dir/stim_post.hex" > "$dir/stim_post.cnt"
