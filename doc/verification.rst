@@ -101,8 +101,8 @@ its name unless a plusarg names them:
      - the case's own
      - Event of the first stimulus and edge after its ``S`` at which a
        reset rule case (``reset_dp_counts`` and the four after it in
-       ``dv/cases.mk``) samples ``rst_n`` low. Meant for probing the edges of
-       the count rules by hand, since the case's purpose checks then fail
+       ``dv/cases.mk``) samples ``rst_n`` low, for probing the edges of the
+       count rules by hand. The case's purpose checks may then fail
    * - ``+trace``
      - off
      - Prints every lane header and trailer accepted and every output beat
