@@ -853,9 +853,9 @@ Counts of events cut by a reset
 ``rst_n`` never changes a counter or a ``STATUS`` bit. The counts made before
 the reset stay, and an event cut by the reset counts nothing more. For an
 event with slot start ``S`` whose header was not sent before the reset, what
-has been counted depends on ``L0`` as follows. The full count is the one the event
-would have made without the reset, as given by its header fields and lane
-status codes.
+has been counted depends on ``L0`` as follows. The full count is the one the
+event would have made without the reset, as given by its header fields and
+lane status codes.
 
 .. list-table::
    :header-rows: 1

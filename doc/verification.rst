@@ -100,7 +100,7 @@ its name unless a plusarg names them:
    * - ``+cut_event``, ``+cut_offset``
      - the case's own
      - Event of the first stimulus and edge after its ``S`` at which a
-       reset rule case (``reset_dp_counts`` and the four after it in
+       reset rule case (``reset_dp_counts`` and the five after it in
        ``dv/cases.mk``) samples ``rst_n`` low, for probing the edges of the
        count rules by hand. The case's purpose checks may then fail
    * - ``+trace``
@@ -278,7 +278,7 @@ discarded. The cases with ``tready`` low check that exactly one abort trailer
 was sent after the reset, or none when both inputs were low together.
 
 Every reset case checks that both streams close at ``L0`` and that an abort
-trailer owed is on the port at the edge after ``E2``. Five more ``rst_n``
+trailer owed is on the port at the edge after ``E2``. Six more ``rst_n``
 cases place the reset at a chosen edge against the slot start ``S`` of one
 event of the first stimulus, so that the rules of the interface specification
 (Resets) are met exactly at their edges. ``tready`` is high from ``E0`` on, so
@@ -303,6 +303,8 @@ prints ``EVENT_CNT``, ``STUB_DROP_CNT``, ``EVT_DROP_CNT`` and every
   ``S + D_OUT - 1`` of event 19, so exactly events 17, 18 and 19 count in
   ``EVT_DROP_CNT``, and the first header after the reset must have
   ``DROPPED`` 0.
+- ``reset_dp_dropped_before`` runs the same stimulus with the reset one edge
+  earlier, so that event 19 may not be counted.
 - ``reset_dp_close`` holds an output beat for 3 cycles and lowers ``rst_n``
   so that it is sampled low at ``S`` of an event, while every lane presents
   a beat of its frame. Neither stream may take a beat at ``L0``, and the
@@ -496,7 +498,7 @@ run sees. The reset cases need a second file for the events after the reset
   counters and ``STATUS``, so only the events after it are counted, and the
   check is exact.
 - A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
-  ``reset_dp_edges`` and the five reset rule cases) keeps them. The counts of
+  ``reset_dp_edges`` and the six reset rule cases) keeps them. The counts of
   an event cut in flight follow the table of the interface specification
   (Resets). ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` of the first stimulus
   then lie between the header bound when the reset came and the model's
@@ -874,6 +876,10 @@ vector generator on 20 runs of 20 overlapping events each.
        in ``EVT_DROP_CNT``, ``DROPPED`` 0 in the first header after the
        reset, abort trailer at ``E2 + 1``
      - Passes in ``make top/reset_dp_dropped``
+   * - ``reset_dp_dropped_before``
+     - As ``reset_dp_dropped``, one edge earlier: only two dropped events
+       counted
+     - Passes in ``make top/reset_dp_dropped_before``
    * - ``reset_dp_close``
      - ``rst_n`` alone at an event's ``S``, with a beat on every lane and an
        output beat held: both streams closed from ``L0``, abort trailer with

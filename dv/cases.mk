@@ -71,6 +71,7 @@ TOP_CASES += reset_dp_counts
 TOP_CASES += reset_dp_counts_before
 TOP_CASES += reset_dp_counts_stubs
 TOP_CASES += reset_dp_dropped
+TOP_CASES += reset_dp_dropped_before
 TOP_CASES += reset_dp_close
 
 # SMALL CONFIGURATION
@@ -99,9 +100,10 @@ $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 # apb_back_to_back runs the script of apb_regs
 $(CASE_DIR)/apb_back_to_back/gen.ok: dv/tests/cases/apb_regs.sh
 
-# These two run the script of reset_dp_counts
+# These run the script of reset_dp_counts or reset_dp_dropped
 $(CASE_DIR)/reset_dp_counts_before/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_counts_stubs/gen.ok: dv/tests/cases/reset_dp_counts.sh
+$(CASE_DIR)/reset_dp_dropped_before/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

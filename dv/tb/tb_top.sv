@@ -1973,7 +1973,8 @@ module tb_top;
 
   function automatic bit reset_rule_case(string name);
     return name == "reset_dp_counts" || name == "reset_dp_counts_before"
-        || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped" || name == "reset_dp_close";
+        || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped"
+        || name == "reset_dp_dropped_before" || name == "reset_dp_close";
   endfunction
 
   task automatic wait_window(int index);
@@ -1995,7 +1996,11 @@ module tb_top;
     int dropped_before;
     int frames_before;
     int lanes_bad;
+    int drops_due;
+    bit dropping;
     bit abort_owed;
+    dropping = case_name == "reset_dp_dropped" || case_name == "reset_dp_dropped_before";
+    drops_due = case_name == "reset_dp_dropped_before" ? DROPS_BEFORE - 1 : DROPS_BEFORE;
     pre = new;
     post = new;
     if (!load_phase(stim_path, exp_path, pre, pre_frames)) return;
@@ -2018,13 +2023,13 @@ module tb_top;
     cut_offset = CUT_LANE;
     if (case_name == "reset_dp_counts_before") cut_offset = CUT_LANE - 1;
     if (case_name == "reset_dp_counts_stubs") cut_offset = CUT_STUB_FULL;
-    if (case_name == "reset_dp_dropped") begin
+    if (dropping) begin
       // tready low from the header of frame 1 on, so that 16 records are held
       // when event 17 reaches S + 46 and it is dropped with every later one
       while (!verdict_done && !(sb.frame_open && sb.open_index == 1)) @(negedge clk);
       sink_hold = 1'b1;
       cut_event = 1 + RECORD_DEPTH + DROPS_BEFORE - 1;
-      cut_offset = CUT_DROP;
+      cut_offset = case_name == "reset_dp_dropped_before" ? CUT_DROP - 1 : CUT_DROP;
     end
     if (case_name == "reset_dp_close") begin
       // An output beat held for 3 cycles, and at S a beat on every lane
@@ -2035,8 +2040,9 @@ module tb_top;
       sink_hold = 1'b1;
       wait_until(cycle + 3);
       cut_event = 0;
-      while (!verdict_done && (timer.windows.size() <= cut_event
-                               || timer.windows[cut_event].slot_start + CLOSE_OFFSET <= cycle)) begin
+      while (!verdict_done
+             && (timer.windows.size() <= cut_event
+                 || timer.windows[cut_event].slot_start + CLOSE_OFFSET <= cycle)) begin
         if (timer.windows.size() > cut_event) cut_event++;
         else @(negedge clk);
       end
@@ -2086,15 +2092,15 @@ module tb_top;
     lanes_bad = 0;
     for (int lane = 0; lane < N_LANE; lane++)
       if (pre_frames[cut_event].lane_status(lane) != LSTAT_OK) lanes_bad++;
-    if (case_name != "reset_dp_dropped" && case_name != "reset_dp_close") begin
+    if (!dropping && case_name != "reset_dp_close") begin
       require(output_next <= cut_event - 1 && lanes_bad != 0
               && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
               && pre_frames[cut_event-1].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0,
               "cut two events with lane errors and dropped stubs before their frames");
     end
-    if (case_name == "reset_dp_dropped")
-      require(dropped_before == DROPS_BEFORE && abort_owed,
-              $sformatf("drop %0d events whole before the reset (%0d)", DROPS_BEFORE,
+    if (dropping)
+      require(dropped_before == drops_due && abort_owed,
+              $sformatf("count %0d events dropped whole before the reset (%0d)", drops_due,
                         dropped_before));
     if (case_name == "reset_dp_close") require(abort_owed, "cut an open frame");
 
@@ -2132,7 +2138,7 @@ module tb_top;
                                    sb.abort_cycle - open_edge));
 
     // DROPPED of the first header after the reset
-    if (case_name == "reset_dp_dropped") begin
+    if (dropping) begin
       wait_frames(frames_before + 1);
       drain_logs();
       if (sb.header_dropped != 0)
