@@ -100,9 +100,9 @@ its name unless a plusarg names them:
    * - ``+cut_event``, ``+cut_offset``
      - the case's own
      - Event of the first stimulus and edge after its ``S`` at which a
-       reset rule case (``reset_dp_counts`` and the five after it in
-       ``dv/cases.mk``) samples ``rst_n`` low, for probing the edges of the
-       count rules by hand. The case's purpose checks may then fail
+       reset rule case (``reset_dp_counts`` and the eleven after it in
+       ``dv/cases.mk``) samples its reset input low, for probing the edges
+       of the count rules by hand. The case's purpose checks may then fail
    * - ``+trace``
      - off
      - Prints every lane header and trailer accepted and every output beat
@@ -287,13 +287,21 @@ discarded. The cases with ``tready`` low check that exactly one abort trailer
 was sent after the reset, or none when both inputs were low together.
 
 Every reset case checks that both streams close at ``L0`` and that an abort
-trailer owed is on the port at the edge after ``E2``. Six more ``rst_n``
-cases place the reset at a chosen edge against the slot start ``S`` of one
-event of the first stimulus, so that the rules of the interface specification
-(Resets) are met exactly at their edges. ``tready`` is high from ``E0`` on, so
-an abort trailer owed must be taken at ``E2 + 1``. At the end the bench
-prints ``EVENT_CNT``, ``STUB_DROP_CNT``, ``EVT_DROP_CNT`` and every
-``LANE_ERR_CNT`` with the expected range.
+trailer owed is on the port at the edge after ``E2``. Twelve more cases
+place the reset at a chosen edge against the slot start ``S`` of one event
+of the first stimulus, so that the rules of the interface specification
+(Resets) are met exactly at their edges. Ten of them lower ``rst_n`` alone.
+``tready`` is high from ``E0`` on, so an abort trailer owed must be taken at
+``E2 + 1``. At the end the bench prints ``EVENT_CNT``, ``STUB_DROP_CNT``,
+``EVT_DROP_CNT``, ``CAND_OVF_CNT``, ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and
+every ``LANE_ERR_CNT`` with the expected range.
+
+For ``STUB_DROP_CNT`` and the counts of the ``S + D_OUT`` row, the table of
+the specification gives a part, anything from nothing to the full count, one
+edge before the full-count bound. At that edge a case can only fail by
+counting more than the full count or by counting another event, so each
+stimulus below keeps the flag or the drop out of the events after the cut
+one.
 
 - ``reset_dp_counts`` has a lane error in every event from event 5 to
   event 18, of every kind but a late frame, and one stub per event on a bank
@@ -318,6 +326,38 @@ prints ``EVENT_CNT``, ``STUB_DROP_CNT``, ``EVT_DROP_CNT`` and every
   so that it is sampled low at ``S`` of an event, while every lane presents
   a beat of its frame. Neither stream may take a beat at ``L0``, and the
   event may not count in ``EVENT_CNT``.
+- ``reset_dp_overflow`` has one event, event 12, with a candidate overflow
+  and a full candidate list (40 muons spread over phi0 and a bundle of six
+  close muons). No other event before or after the reset has either flag or
+  a dropped fit. The reset is sampled low at ``S + D_OUT`` of event 12,
+  before its header is sent, so ``CAND_OVF_CNT`` must be 1, ``LIST_FULL_CNT``
+  the model's count of refused matches (6) and both ``STATUS`` bits set.
+- ``reset_dp_overflow_before`` runs the same stimulus with the reset one
+  edge earlier, where both counts may be anything from 0 to the full count.
+- ``reset_dp_late_drop`` sends lane 5 eight cycles behind the other lanes
+  with 32 stubs, and in events 0 to 12 its last stub is on a bank that lane
+  5 does not own. That stub arrives in cycle ``S + 31``, so it cannot be
+  looked up earlier. Events 13 to 19 drop no stub. The reset is sampled low
+  at ``S + 46`` of event 12, so ``STUB_DROP_CNT`` must be exactly 13.
+- ``reset_dp_late_drop_before`` runs it with the reset one edge earlier,
+  where ``STUB_DROP_CNT`` may be 12 or 13.
+- ``reset_apb_dropped`` and ``reset_both_dropped`` run the stimulus and the
+  ``tready`` pattern of ``reset_dp_dropped``, with ``presetn`` alone or both
+  inputs falling at the same edge in place of ``rst_n``. After the reset the
+  bench writes the configuration registers again and sends the second
+  stimulus. The first header after the reset must have ``DROPPED`` 0, the
+  counters must hold the counts of the second stimulus only, and an abort
+  trailer must follow ``presetn`` alone but not both inputs together.
+
+Fit drops are not part of these cases. No legal stimulus that we know of
+drops a fit job, because a full event of 48 fits starts every fit before its
+deadline at every phase of the calendar (``fit_full_load``,
+``fit_load_phases``). The ``S + D_OUT`` rule of ``FIT_DROP_CNT`` and
+``STATUS.FIT_DROP`` is therefore untested at the top level.
+
+The interface specification defines ``DROPPED`` after a ``presetn`` reset
+only through the rule that ``presetn`` has every effect of ``rst_n``. The
+field's own description names a datapath reset.
 
 Register unit bench
 ~~~~~~~~~~~~~~~~~~~
@@ -521,15 +561,18 @@ run sees. The reset cases need a second file for the events after the reset
 
 - A reset of ``presetn`` (``reset_apb``, ``reset_apb_edges``,
   ``reset_apb_write``, ``reset_apb_mid_frame``, ``reset_both``,
-  ``reset_both_edges``, ``reset_overlap``, ``reset_dp_then_apb``) clears the
-  counters and ``STATUS``, so only the events after it are counted, and the
-  check is exact.
+  ``reset_both_edges``, ``reset_overlap``, ``reset_dp_then_apb``,
+  ``reset_apb_dropped``, ``reset_both_dropped``) clears the counters and
+  ``STATUS``, so only the events after it are counted, and the check is
+  exact.
 - A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
-  ``reset_dp_edges`` and the six reset rule cases) keeps them. The counts of
-  an event cut in flight follow the table of the interface specification
-  (Resets). ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` of the first stimulus
-  then lie between the header bound when the reset came and the model's
-  count of the whole first stimulus. ``KF_SAT`` must be set when a header
+  ``reset_dp_edges`` and the ten ``rst_n`` reset rule cases) keeps them. The
+  counts of an event cut in flight follow the table of the interface
+  specification (Resets). ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` of the
+  first stimulus then lie between the header bound when the reset came and
+  the model's count of the whole first stimulus. In a reset rule case the
+  lower bound is the model's count when every event that flags the count
+  was sent or due by the reset. ``KF_SAT`` must be set when a header
   before the reset flagged it, and may be set when the model saturates a fit
   of the first stimulus.
 
@@ -1028,6 +1071,32 @@ vector generator on 20 runs of 20 overlapping events each.
        output beat held: both streams closed from ``L0``, abort trailer with
        every field but ``ABORT`` zero taken at ``E2 + 1``
      - Passes in ``make top/reset_dp_close``
+   * - ``reset_dp_overflow``
+     - ``rst_n`` alone at ``S + D_OUT`` of the only event with a candidate
+       overflow and a full list, before its header is sent: ``CAND_OVF_CNT``
+       1, ``LIST_FULL_CNT`` the model's 6 and both ``STATUS`` bits set
+     - Passes in ``make top/reset_dp_overflow``
+   * - ``reset_dp_overflow_before``
+     - As ``reset_dp_overflow``, one edge earlier: both counts from 0 to the
+       full count
+     - Passes in ``make top/reset_dp_overflow_before``
+   * - ``reset_dp_late_drop``
+     - ``rst_n`` alone at ``S + 46`` of an event whose dropped stub is the
+       last of a lane 8 cycles late: ``STUB_DROP_CNT`` exactly 13
+     - Passes in ``make top/reset_dp_late_drop``
+   * - ``reset_dp_late_drop_before``
+     - As ``reset_dp_late_drop``, one edge earlier: ``STUB_DROP_CNT`` 12 or
+       13
+     - Passes in ``make top/reset_dp_late_drop_before``
+   * - ``reset_apb_dropped``
+     - ``presetn`` alone while events are dropped whole: ``DROPPED`` 0 in
+       the first header after the reset, counters of the second stimulus
+       only, abort trailer at ``E2 + 1``
+     - Passes in ``make top/reset_apb_dropped``
+   * - ``reset_both_dropped``
+     - As ``reset_apb_dropped`` with both inputs falling at the same edge:
+       ``DROPPED`` 0 in the first header after the reset, no abort trailer
+     - Passes in ``make top/reset_both_dropped``
    * - ``lane_second_header``
      - A frame's header sent again before its trailer, 1, 3, 5, 8 and 9
        cycles after the first: the first frame ``TRUNCATED``, the second a

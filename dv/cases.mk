@@ -77,6 +77,12 @@ TOP_CASES += reset_dp_counts_stubs
 TOP_CASES += reset_dp_dropped
 TOP_CASES += reset_dp_dropped_before
 TOP_CASES += reset_dp_close
+TOP_CASES += reset_dp_overflow
+TOP_CASES += reset_dp_overflow_before
+TOP_CASES += reset_dp_late_drop
+TOP_CASES += reset_dp_late_drop_before
+TOP_CASES += reset_apb_dropped
+TOP_CASES += reset_both_dropped
 
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
@@ -104,10 +110,14 @@ $(CASE_DIR)/%/gen.ok: dv/tests/cases/%.sh $(CASE_INPUTS)
 # apb_back_to_back runs the script of apb_regs
 $(CASE_DIR)/apb_back_to_back/gen.ok: dv/tests/cases/apb_regs.sh
 
-# These run the script of reset_dp_counts or reset_dp_dropped
+# These run the script of another reset rule case
 $(CASE_DIR)/reset_dp_counts_before/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_counts_stubs/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_dropped_before/gen.ok: dv/tests/cases/reset_dp_dropped.sh
+$(CASE_DIR)/reset_dp_overflow_before/gen.ok: dv/tests/cases/reset_dp_overflow.sh
+$(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.sh
+$(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
+$(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

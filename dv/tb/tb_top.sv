@@ -2017,15 +2017,45 @@ module tb_top;
   // RESET RULE CASES
   // rst_n alone at an edge placed against the slot start S of one event of
   // the first stimulus, then the second stimulus from the first cycle with
-  // rst_n high and tready high from that cycle on.
-  localparam integer COUNT_EVENT = 12;  // reset_dp_counts* cut this event
+  // rst_n high and tready high from that cycle on. In reset_apb_dropped and
+  // reset_both_dropped presetn falls instead, alone or with rst_n, and the
+  // second stimulus follows the configuration written after it.
+  localparam integer COUNT_EVENT = 12;  // reset_dp_counts*, reset_dp_overflow* and
+                                        // reset_dp_late_drop* cut this event
   localparam integer DROPS_BEFORE = 3;  // events dropped whole before the reset
   localparam integer CLOSE_OFFSET = 0;  // reset_dp_close, edges after S
 
   function automatic bit reset_rule_case(string name);
     return name == "reset_dp_counts" || name == "reset_dp_counts_before"
         || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped"
-        || name == "reset_dp_dropped_before" || name == "reset_dp_close";
+        || name == "reset_dp_dropped_before" || name == "reset_dp_close"
+        || overflow_case(name) || late_drop_case(name) || name == "reset_apb_dropped"
+        || name == "reset_both_dropped";
+  endfunction
+
+  function automatic bit overflow_case(string name);
+    return name == "reset_dp_overflow" || name == "reset_dp_overflow_before";
+  endfunction
+
+  function automatic bit late_drop_case(string name);
+    return name == "reset_dp_late_drop" || name == "reset_dp_late_drop_before";
+  endfunction
+
+  function automatic bit flagged(out_frame frame);
+    return frame.header[HEAD_CAND_OVF_BIT] || frame.header[HEAD_LIST_FULL_BIT]
+        || frame.header[HEAD_FIT_DROP_BIT];
+  endfunction
+
+  // True when every event of the first stimulus whose header has the flag
+  // was output or is due by the reset, so that the model's count of the
+  // whole stimulus is the count the reset must leave.
+  function automatic bit flag_all_due(ref out_frame frames[$], input int flag_bit,
+                                      input int output_next, input longint unsigned reset_low);
+    foreach (frames[i])
+      if (i >= output_next && frames[i].header[flag_bit]
+          && (i >= timer.windows.size() || reset_low < timer.windows[i].slot_start + D_OUT))
+        return 1'b0;
+    return 1'b1;
   endfunction
 
   task automatic wait_window(int index);
@@ -2050,7 +2080,15 @@ module tb_top;
     int drops_due;
     bit dropping;
     bit abort_owed;
-    dropping = case_name == "reset_dp_dropped" || case_name == "reset_dp_dropped_before";
+    bit open_before;
+    bit registers;  // presetn falls
+    bit both_low;
+    bit list_due;
+    bit fit_due;
+    registers = case_name == "reset_apb_dropped" || case_name == "reset_both_dropped";
+    both_low = case_name == "reset_both_dropped";
+    dropping = case_name == "reset_dp_dropped" || case_name == "reset_dp_dropped_before"
+        || registers;
     drops_due = case_name == "reset_dp_dropped_before" ? DROPS_BEFORE - 1 : DROPS_BEFORE;
     pre = new;
     post = new;
@@ -2058,11 +2096,13 @@ module tb_top;
     if (!load_phase(post_stim_path, post_exp_path, post, post_frames)) return;
     require(pre.write_addr == post.write_addr && pre.write_data == post.write_data,
             "use the same configuration before and after the reset");
-    cut_loaded = load_counts(counts_path);
-    require(cut_loaded, "come with the model's counts of the first stimulus");
-    cut_list_full = exact_list_full;
-    cut_fit_drop = exact_fit_drop;
-    cut_kf_sat = exact_kf_sat;
+    if (!registers) begin
+      cut_loaded = load_counts(counts_path);
+      require(cut_loaded, "come with the model's counts of the first stimulus");
+      cut_list_full = exact_list_full;
+      cut_fit_drop = exact_fit_drop;
+      cut_kf_sat = exact_kf_sat;
+    end
     watchdog_limit = cycle + run_length(pre) + run_length(post);
     apply_config(pre, 1'b0);
     sb.start_phase(pre_frames);
@@ -2074,6 +2114,10 @@ module tb_top;
     cut_offset = CUT_LANE;
     if (case_name == "reset_dp_counts_before") cut_offset = CUT_LANE - 1;
     if (case_name == "reset_dp_counts_stubs") cut_offset = CUT_STUB_FULL;
+    if (overflow_case(case_name))
+      cut_offset = case_name == "reset_dp_overflow_before" ? D_OUT - 1 : D_OUT;
+    if (late_drop_case(case_name))
+      cut_offset = case_name == "reset_dp_late_drop_before" ? CUT_STUB_FULL - 1 : CUT_STUB_FULL;
     if (dropping) begin
       // tready low from the header of frame 1 on, so that 16 records are held
       // when event 17 reaches S + 46 and it is dropped with every later one
@@ -2112,19 +2156,33 @@ module tb_top;
     if (case_name == "reset_dp_close")
       require(s_axis_tvalid == '1 && m_axis_tvalid && !m_axis_tready,
               "present a beat on every lane and on m_axis at L0");
-    rst_n = 1'b0;
+    if (registers) presetn = 1'b0;
+    if (!registers || both_low) rst_n = 1'b0;
     lane_flush = '{default: 1'b1};
-    note($sformatf("rst_n low from cycle %0d, S of event %0d + %0d", low_edge, cut_event,
-                   cut_offset));
+    note($sformatf("%s low from cycle %0d, S of event %0d + %0d",
+                   both_low ? "rst_n and presetn" : choose(registers, "presetn", "rst_n"),
+                   low_edge, cut_event, cut_offset));
     wait_until(low_edge + RESET_SYNC_CYCLES);
     drain_logs();
     output_next = sb.next;
-    abort_owed = sb.frame_open;
+    open_before = sb.frame_open;
+    abort_owed = open_before && !both_low;
     dropped_before = sb.frames_dropped;
-    sb.datapath_reset(low_edge, 1'b0);
+    list_due = flag_all_due(pre_frames, HEAD_LIST_FULL_BIT, output_next, low_edge);
+    fit_due = flag_all_due(pre_frames, HEAD_FIT_DROP_BIT, output_next, low_edge);
+    sb.datapath_reset(low_edge, both_low);
     dropped_before = sb.frames_dropped - dropped_before;
     frames_before = sb.frames_received;
     sb.start_phase(post_frames);
+    if (registers) begin
+      sb.register_reset();
+      timer.enabled = 1'b0;
+      forget_registers();
+    end
+    if (!registers && list_due && cut_list_full > sb.count_min[REG_LIST_FULL_CNT])
+      sb.count_min[REG_LIST_FULL_CNT] = cut_list_full;
+    if (!registers && fit_due && cut_fit_drop > sb.count_min[REG_FIT_DROP_CNT])
+      sb.count_min[REG_FIT_DROP_CNT] = cut_fit_drop;
     cut_list_full_min = sb.count_min[REG_LIST_FULL_CNT];
     cut_fit_drop_min = sb.count_min[REG_FIT_DROP_CNT];
     cut_kf_sat_must = sb.status_must[ST_KF_SAT];
@@ -2143,17 +2201,66 @@ module tb_top;
     lanes_bad = 0;
     for (int lane = 0; lane < N_LANE; lane++)
       if (pre_frames[cut_event].lane_status(lane) != LSTAT_OK) lanes_bad++;
-    if (!dropping && case_name != "reset_dp_close") begin
+    if (!dropping && case_name != "reset_dp_close" && !overflow_case(case_name)
+        && !late_drop_case(case_name)) begin
       require(output_next <= cut_event - 1 && lanes_bad != 0
               && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
               && pre_frames[cut_event-1].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0,
               "cut two events with lane errors and dropped stubs before their frames");
     end
+    if (overflow_case(case_name)) begin
+      // The cut event alone carries the flags, so the counts are exact at S + D_OUT
+      require(output_next == cut_event && pre_frames[cut_event].header[HEAD_CAND_OVF_BIT]
+              && pre_frames[cut_event].header[HEAD_LIST_FULL_BIT],
+              "cut an event with a candidate overflow and a full list before its header");
+      foreach (pre_frames[i])
+        if (i != cut_event && flagged(pre_frames[i]))
+          error($sformatf("bench: event %0d of the first stimulus has a flag", i));
+      foreach (post_frames[i])
+        if (flagged(post_frames[i]))
+          error($sformatf("bench: event %0d after the reset has a flag", i));
+    end
+    if (late_drop_case(case_name)) begin
+      require(output_next <= cut_event - 1 && lanes_bad == 0
+              && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
+              && pre_frames[cut_event+1].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] == 0,
+              "cut an event with a late stub drop, followed by one without");
+    end
     if (dropping)
-      require(dropped_before == drops_due && abort_owed,
+      require(dropped_before == drops_due && open_before,
               $sformatf("count %0d events dropped whole before the reset (%0d)", drops_due,
                         dropped_before));
     if (case_name == "reset_dp_close") require(abort_owed, "cut an open frame");
+
+    // After presetn the second stimulus follows the configuration
+    if (registers) begin
+      wait_until(release_edge);
+      presetn = 1'b1;
+      rst_n = 1'b1;
+      wait_until(open_edge + ABORT_DELAY + 1);
+      drain_logs();
+      if (abort_owed && (sb.aborts != 1 || sb.abort_cycle != open_edge + ABORT_DELAY))
+        error($sformatf("%0d abort trailers, the last taken in cycle %0d, expected one in %0d",
+                        sb.aborts, sb.abort_cycle, open_edge + ABORT_DELAY));
+      if (!abort_owed && sb.aborts != 0) error("abort trailer after both resets fell together");
+      apply_config(pre, 1'b1);
+      first_slot = cycle + CONFIG_GAP;
+      post.schedule(first_slot);
+      wait_frames(frames_before + 1);
+      drain_logs();
+      if (sb.header_dropped != 0)
+        error($sformatf("first header after presetn has DROPPED %0d, expected 0",
+                        sb.header_dropped));
+      note($sformatf("first header after presetn: DROPPED %0d, %0d events dropped before it",
+                     sb.header_dropped, dropped_before));
+      wait_traffic_end(post, first_slot);
+      sb.finish_phase();
+      apply_exact_counts();
+      check_outcome();
+      end_checks();
+      note_counts();
+      return;
+    end
 
     // Second stimulus, first lane beat on the port in the first cycle with rst_n high
     offset = EVENT_PERIOD;
@@ -2211,7 +2318,8 @@ module tb_top;
   task automatic note_counts();
     int unsigned addresses[$];
     logic [31:0] data;
-    addresses = '{REG_EVENT_CNT, REG_STUB_DROP_CNT, REG_EVT_DROP_CNT};
+    addresses = '{REG_EVENT_CNT, REG_STUB_DROP_CNT, REG_EVT_DROP_CNT, REG_CAND_OVF_CNT,
+                  REG_LIST_FULL_CNT, REG_FIT_DROP_CNT};
     for (int lane = 0; lane < N_LANE; lane++) addresses.push_back(REG_LANE_ERR_CNT + 4 * lane);
     foreach (addresses[i]) begin
       apb.read(addresses[i], data);
