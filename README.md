@@ -263,12 +263,10 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - No legal stimulus drops a fit, so a set `FIT_DROP` is checked against the
   RTL only in `unit/kf`, and the model's fit schedule rests on two readings
   that the specification leaves open (`doc/verification.rst`, Test plan).
-- The reset rules of `doc/interface.rst` (Resets) are exercised only in
-  part: no reset case cuts an event with a candidate overflow, a full list
-  or a dropped fit, so the `S + D_OUT` rule of `CAND_OVF_CNT`,
-  `LIST_FULL_CNT` and `FIT_DROP_CNT` is untested, the full-count bound of
-  `STUB_DROP_CNT` is tested only with drops early in the frame, and
-  `DROPPED` = 0 after a reset only after `rst_n`, not `presetn`.
+- No legal stimulus drops a fit, so the reset rule of `FIT_DROP_CNT` is
+  untested, and the cases one edge before a counting bound can fail only by
+  over-counting, because the specification allows any part of the count
+  there (`doc/verification.rst`, Test plan).
 - A saturated `QPT` in a sent track is reached only with `KF_KR` unequal to
   `HT_KR` (`kf_sat_qpt`) or after the r-phi state has saturated
   (`kf_sat_gain_shift`), and the left shift of the r-phi gain only with
