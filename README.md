@@ -266,7 +266,9 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - No legal stimulus drops a fit, so the reset rule of `FIT_DROP_CNT` is
   untested, and the cases one edge before a counting bound can fail only by
   over-counting, because the specification allows any part of the count
-  there (`doc/verification.rst`, Test plan).
+  there. With the reset at the slot start the bench still accepts any part
+  of `LIST_FULL_CNT`, where the specification says none
+  (`doc/verification.rst`, Test plan).
 - A saturated `QPT` in a sent track is reached only with `KF_KR` unequal to
   `HT_KR` (`kf_sat_qpt`) or after the r-phi state has saturated
   (`kf_sat_gain_shift`), and the left shift of the r-phi gain only with
