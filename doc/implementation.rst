@@ -46,17 +46,14 @@ buffers with its own repair.
   of either does not fit in 24 GB. ``mtf_kf`` was timed with its glue and
   engine 0 linked and the other seven engines as port shells, and its totals
   add eight times the engine.
-- Of ``mtf_kf``, the glue holds 84,113 cells and each engine 217,005. The
-  worst path ran from the glue's start pair register into the r-z update of
-  engine 0. That register has since been replaced by one start flop per
-  engine.
+- Of ``mtf_kf``, the glue holds 85,157 cells and each engine 216,684. The
+  worst path runs inside engine 0, from its ``read_round_reg`` into the
+  first product stage of the r-z update (+3.71 ns). The worst input path is
+  ``s_job_tag[0]`` to ``owed_reg`` in the glue (+1.59 ns against the 3.75 ns
+  input delay).
 - The worst path of ``mtf_ht`` is in the readout's window block
   (``step_reg`` to ``build_shift_reg``), and that of ``mtf_rz_filter`` is the
   slope product.
-- The figures of ``mtf_kf`` were measured before the Kalman update was split
-  into its stage modules and before the engine result path was changed (see
-  `Timing between units`_). The split keeps the logic, but the unit has not
-  been synthesized again at full size since.
 - ``mtf_track_sel`` was synthesized again after its unreached handoff path
   was removed, with one core (``SYNTH_CORES=1``) on a loaded machine in
   29 minutes. It lost 3,556 cells and kept its 26,399 flops. Its worst path

@@ -117,11 +117,11 @@ before placement. The method and the worst paths are in
 | `mtf_ht` (array and readout joined) | 510,220 | 79,509 | 8,231,434 | 0 | +5.33 ns | `make synth SYNTH_TOP=mtf_ht` |
 | `mtf_stub_collect` | 465,335 | 76,686 | 7,532,971 | 0 | +7.90 ns | `make synth SYNTH_TOP=mtf_stub_collect` |
 | `mtf_rz_filter` | 377,875 | 29,793 | 5,060,539 | 0 | +4.71 ns | `make synth SYNTH_TOP=mtf_rz_filter` |
-| `mtf_kf` (glue and eight engines) | 1,820,153 | 198,266 | 28,797,521 | 0 | +3.60 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'`, before the split of the update |
+| `mtf_kf` (glue and eight engines) | 1,818,629 | 197,885 | 28,652,306 | 0 | +3.71 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` |
 | `mtf_track_sel` | 141,703 | 26,399 | 2,640,066 | 0 | +5.73 ns | `make synth SYNTH_TOP=mtf_track_sel` |
 | `mtf_out` | 9,034 | 2,760 | 246,659 | 0 | +9.47 ns | `make synth SYNTH_TOP=mtf_out` |
 | `mtf_regs` | 34,985 | 8,012 | 756,726 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
-| `mtf_top`, sum of the ten units | 3,498,731 | 439,360 | 55,625,779 and 5,066,885 of macros | 92 | +3.60 ns | the runs above |
+| `mtf_top`, sum of the ten units | 3,497,207 | 438,979 | 55,480,564 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
 
 ## Timing between units
 
@@ -234,8 +234,6 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   SYNTH_SIZE=small`) is the skew that the top clock tree may have.
   Full-size unit models are not built, because synthesis of the larger
   units takes hours each.
-- The synthesis figures of `mtf_kf` were measured before the split of the
-  Kalman update and before the engine result path change.
 - `.ci/run` took 70 minutes on the loaded machine, against the aim of half
   an hour.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
