@@ -155,6 +155,7 @@ scripts that each run used and the run times are in
 | `mtf_stub_collect` | 24,055 | 422,245 | 1,023 x 1,023 um | +4.08 / +6.87 ns | +0.44 / +0.18 ns | 24,411 nets, 0 DRC | pass, 188 min | `make pnr/mtf_stub_collect` |
 | `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 204 min | `make pnr/mtf_regs` |
 | `mtf_stub_fmt` | 15,577 and 8 macros | 190,557 and 403,913 of macros | 1,690 x 760 um | +0.74 / +5.65 ns | +0.23 / +0.16 ns | 16,032 nets, 0 DRC | pass, 134 min, tiles 0.36 um past a Metal2 track (known issues) | `make pnr/mtf_stub_fmt` |
+| `mtf_rz_filter` (filter, seeds as shells) | 39,609 | 658,547 | 1,343 x 1,343 um | +3.22 / +4.89 ns | +0.32 / +0.15 ns | 40,499 nets, 0 DRC | pass in the second run, 59 min | `make pnr/mtf_rz_filter` |
 | `mtf_rz_seed` (piece of `mtf_rz_filter`) | 9,891 | 112,364 | 669 x 669 um | +1.53 / +5.91 ns | +0.43 / +0.19 ns | 10,074 nets, 0 DRC | pass, 88 min | `make pnr/mtf_rz_seed` |
 | `mtf_kf_recip` (piece of `mtf_kf`) | 6,107 | 68,729 | 531 x 531 um | +3.73 / +6.81 ns | +0.39 / +0.17 ns | 6,132 nets, 0 DRC | pass, 53 min | `make pnr/mtf_kf_recip` |
 | `mtf_kf_meta_ram` (piece of `mtf_kf`) | 3,554 | 65,433 | 503 x 503 um | +5.90 / +7.67 ns | +0.37 / +0.20 ns | 3,568 nets, 0 DRC | pass, 11 min | `make pnr/mtf_kf_meta_ram` |
@@ -162,10 +163,14 @@ scripts that each run used and the run times are in
 | `mtf_kf_prep` (piece of `mtf_kf`) | 9,052 | 117,121 | 655 x 655 um | +2.50 / +6.28 ns | +0.32 / +0.16 ns | 9,501 nets, 0 DRC | pass, 29 min | `make pnr/mtf_kf_prep` |
 | `mtf_kf_update` (piece of `mtf_kf`, stages and reciprocal as shells) | 860 | 19,407 | 1,200 x 1,200 um, set by its 7,182 ports | +4.10 / +4.64 ns | +0.20 / +0.13 ns | 4,384 nets, 0 DRC | pass, 27 min | `make pnr/mtf_kf_update` |
 | `mtf_kf_layer_ram` (piece of `mtf_kf`) | 7,748 | 142,561 | 715 x 715 um | +5.46 / +7.48 ns | +0.31 / +0.20 ns | 7,767 nets, 0 DRC | pass, 19 min | `make pnr/mtf_kf_layer_ram` |
-| `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,461 | 171,811 | 784 x 784 um | +0.73 / +3.31 ns | +0.39 / +0.20 ns | 16,615 nets, 0 DRC | pass, 45 min | `make pnr/mtf_kf_engine` |
+| `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,362 | 169,267 | 779 x 779 um | +0.90 / +3.81 ns | +0.33 / +0.19 ns | 16,463 nets, 0 DRC | pass, 25 min | `make pnr/mtf_kf_engine` |
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
 | `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
 | `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
+| `mtf_kf_view_product_rz` (piece of `mtf_kf`) | 22,689 | 257,550 | 1,094 x 1,094 um | +0.99 / +5.72 ns | +0.41 / +0.17 ns | 22,769 nets, 0 DRC | pass, 37 min | `make pnr/mtf_kf_view_product_rz` |
+| `mtf_kf_view_numerator_rz` (piece of `mtf_kf`) | 13,288 | 159,148 | 777 x 777 um | +1.47 / +5.94 ns | +0.30 / +0.19 ns | 13,628 nets, 0 DRC | pass, 30 min | `make pnr/mtf_kf_view_numerator_rz` |
+| `mtf_kf_view_gain` (piece of `mtf_kf`) | 25,907 | 299,095 | 1,161 x 1,161 um | +1.06 / +5.77 ns | +0.32 / +0.14 ns | 26,119 nets, 0 DRC | pass, 51 min | `make pnr/mtf_kf_view_gain` |
+| `mtf_kf_view_state` (piece of `mtf_kf`) | 15,519 | 181,246 | 843 x 843 um | +0.88 / +5.68 ns | +0.42 / +0.20 ns | 15,836 nets, 0 DRC | pass in the second run, 32 min | `make pnr/mtf_kf_view_state` |
 | `mtf_kf_p_ram` (piece of `mtf_kf`) | 21,840 | 405,128 | 1,176 x 1,176 um | +3.89 / +6.91 ns | +0.48 / +0.20 ns | 21,813 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_p_ram` |
 | `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
 | `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
@@ -176,40 +181,36 @@ PNR_STAGE=synth`, with the children of a parent as port shells
 
 | Piece | Children as port shells | Copies in the small top | Cells after synthesis | Layout |
 |---|---|---|---|---|
-| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | first run stopped in detailed routing (33,346 violations after one pass) |
+| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | pass in the second run |
 | `mtf_rz_seed` | none | 16 | 9,706 | pass |
 | `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | pass |
-| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass on the RTL before the result path change |
+| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass |
 | `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | pass |
 | `mtf_kf_prep` | none | 2 | 7,917 | pass |
 | `mtf_kf_recip` | none | 5 | 5,948 | pass |
 | `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 | pass in the third run |
-| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | `product` passes, `_rz` not run |
-| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | `numerator` passes, `_rz` not run |
+| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | pass |
+| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | pass |
 | `mtf_kf_view_residual` | none | 4 | 6,899 | pass |
-| `mtf_kf_view_gain` | none | 4 | 30,383 | not run |
-| `mtf_kf_view_state` | none | 4 | 15,219 | first run stopped in detailed routing (18,927 violations after one pass) |
+| `mtf_kf_view_gain` | none | 4 | 30,383 | pass |
+| `mtf_kf_view_state` | none | 4 | 15,219 | pass in the second run |
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
-- `make pnr` fails, because not every unit and piece has passed on this
-  tree. Eight of the ten units, the `mtf_kf` glue and twelve pieces pass at
-  the small size, but `mtf_rz_filter`, `mtf_kf_view_gain`,
-  `mtf_kf_view_state`, `mtf_kf_view_product_rz` and
-  `mtf_kf_view_numerator_rz` have no passing layout, and `mtf_kf_engine`,
-  `mtf_track_sel` and `mtf_stub_fmt` passed on earlier RTL or constraints.
+- `make pnr` has not passed as one run on this tree. Every unit and piece
+  has a passing layout (the layout table), but `mtf_track_sel` and
+  `mtf_stub_fmt` passed on earlier RTL or constraints, and `mtf_link_rx`,
+  `mtf_stub_buf`, `mtf_stub_collect`, `mtf_regs`, `mtf_kf_view_product`
+  and the `mtf_kf` glue on an earlier `syn/config.mk` (before the antenna
+  margin or the layer limits of `syn/fastroute.tcl`).
 - The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
   from `s_job_tag[0]` to `pend_job_reg` against the assumed 3.75 ns input
   delay (`make pnr/mtf_kf`), where the join of unit models gave this input
   +1.21 ns before layout (`make build/synth_small/mtf_kf/model_slow.lib
   SYNTH_SIZE=small`).
-- The first layouts of `mtf_kf_view_state` and `mtf_rz_filter` were stopped
-  in detailed routing with 18,927 and 33,346 violations after one pass
-  (`make pnr/mtf_kf_view_state`, `make pnr/mtf_rz_filter`), and no run of
-  either has used the Metal2 and Metal3 limits of `syn/fastroute.tcl` yet.
 - `mtf_stub_fmt` was laid out with its SRAM tiles 0.36 um past a Metal2
   track (217 of 342 pins on a track) and the common minimum input delay
   (`make pnr/mtf_stub_fmt`), so the tile placement of `syn/macro_rows.tcl`
@@ -219,12 +220,12 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns,
   because repair after clock-tree synthesis reached its buffer cap with
   every hold slack already above +0.118 ns (`make pnr/mtf_kf_update`).
-- `mtf_stub_buf` at full size misses hold after clock-tree synthesis, with
-  a worst slack of -0.835 ns with its tiles in one column and of -0.008 ns
-  with each lane's tiles in a row, where repair stopped at its cap of 3,838
-  buffers (`make pnr/mtf_stub_buf PNR_SIZE=full PNR_STAGE=cts`). The input
-  constraint launches `s_fs_stub` 0.5 ns after an ideal clock while the
-  macros see the whole clock tree.
+- `mtf_stub_buf` at full size meets hold after clock-tree synthesis only
+  with its ports timed against a clock 0.8 ns late, a budget for the top
+  tree's insertion delay that the run's own tree exceeds at every macro
+  (+0.20 ns worst hold, `make pnr/mtf_stub_buf PNR_SIZE=full
+  PNR_STAGE=cts`). It has not been placed after clock-tree synthesis or
+  routed at full size.
 - Units other than `mtf_stub_fmt` keep a minimum input delay of 0.5 ns,
   while their neighbours' flops reach them from 0.23 ns, so their layouts
   repair hold against a later arrival than the top gives them.
