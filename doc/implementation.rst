@@ -216,6 +216,9 @@ violations but does not count them.
   ``mtf_kf_view_numerator`` routed with it in 63 minutes, with 1,354
   violations part way through its first pass, and ``mtf_kf_view_product``
   without it in 144 minutes, from 4,723 violations after its first pass.
+  With it the second runs of ``mtf_kf_view_state`` and ``mtf_rz_filter``
+  started detailed routing from 7,759 and 12,318 violations and passed in
+  32 and 59 minutes.
 - A parent laid out with its children as shells has a port on every child
   pin (``mtf_kf_update`` 7,182, ``mtf_rz_filter`` 5,117), so its pins go on
   Metal3 and Metal5 across and Metal2 and Metal4 up. ``mtf_kf_update`` is
@@ -335,12 +338,11 @@ the shared machine, with two layouts and other jobs running. Not every run
 used the RTL and scripts of this tree:
 
 - ``mtf_out``, ``mtf_ht``, ``mtf_stub_fmt`` and the pieces ran on this
-  tree's RTL, except ``mtf_kf_engine``, whose result path changed after its
-  run (see `Timing between units`_). ``mtf_stub_fmt`` ran with the tile
-  placement and input delay given above.
-- Of the pieces, only ``mtf_kf_view_numerator`` ran with the Metal2 and
-  Metal3 limits of ``syn/fastroute.tcl``, which the config now gives every
-  piece.
+  tree's RTL. ``mtf_stub_fmt`` ran with the tile placement and input delay
+  given above.
+- Of the pieces, ``mtf_kf_view_product`` and the ``mtf_kf`` glue ran before
+  the Metal2 and Metal3 limits of ``syn/fastroute.tcl``, which the config
+  now gives every piece.
 - ``mtf_track_sel`` ran on its RTL before the unreached handoff path was
   removed.
 - ``mtf_link_rx``, ``mtf_stub_buf``, ``mtf_stub_collect`` and ``mtf_regs``
