@@ -1581,6 +1581,18 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
      - 1.7 min
+   * - ``link_rx_relock``
+     - ``mtf_link_rx`` with the cut of ``contract_mtf_link_rx``, any lane
+       input and any ``CTRL.EN`` and ``CTRL.RELOCK``, reset free after the
+       first cycle. Every released event gives one raw start,
+       ``SLOT_START + L_IN - L_FMT`` cycles after its window centre, with
+       the count of events released before it as tag, and no raw start
+       comes otherwise (``raw_start_on_timer``, ``raw_tag_on_timer``). The
+       wrapper follows the slot timer rules itself (see
+       `Slot timer with unlock`_).
+     - abc pdr, prove
+     - PASS
+     - 4.1 min
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -1975,6 +1987,55 @@ black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
 
+Slot timer with unlock
+~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/link_rx_relock_prop.sv`` keeps its own slot timer, written from
+the rules of the specification, and is bound into ``mtf_link_rx``. A header
+locks the timer while it is unlocked, provided ``CTRL.EN`` is set and the
+last released event is past cycle ``S + 37``. The lock cycle is the centre
+of the first window. Every window in which a header joins releases one
+event at its end with the next tag. The timer unlocks on ``CTRL.RELOCK`` or
+a cleared ``CTRL.EN`` at once outside a window and at the window end inside
+one, and after 4 windows in a row without a header.
+
+Headers that are not taken as input events:
+
+- every beat while ``CTRL.EN`` is 0, also in a window that a pending unlock
+  keeps open,
+- a header outside every window while the timer is locked, and a second
+  header of a lane in one window,
+- a header while the timer is unlocked and the last released event has not
+  reached ``S + 37``,
+- every beat while the datapath is in reset (``s_axis_tready`` low).
+
+Two details were settled against the RTL, because the specification does
+not give them to the cycle. The wrapper takes a port header one cycle
+later, with the ``CTRL`` bits of that cycle, as the lane input register
+does. A header that comes with ``CTRL.EN`` clear inside a window is
+ignored, because the lanes drop every beat while ``CTRL.EN`` is 0. A first
+form of the wrapper let such a header join, and a ``bmc`` run failed at
+step 50.
+
+The proof has no invariants and ``abc pdr`` decides it. Three deliberate
+test bugs in copies of ``mtf_link_rx.v`` were run against it with ``abc
+bmc3`` to 200 steps, and each fails it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Deliberate test bug
+     - Result
+   * - A lock that does not wait for the last released event
+     - ``raw_start_on_timer`` fails at step 14
+   * - A request inside a window unlocks at once, without its release
+     - ``raw_start_on_timer`` fails at step 14
+   * - The unlock after 3 empty windows instead of 4
+     - ``raw_tag_on_timer`` fails at step 131
+
+These copies are not part of ``make formal``.
+
 Depths
 ~~~~~~
 
@@ -2282,6 +2343,15 @@ Known failures and limits
   lane 0 header in every window, no late header). After power-up and after
   a reset of both inputs the lanes are idle until cycle 8, so no lane
   header is taken in the first 4 cycles with ``s_axis_tready`` high.
+  ``link_rx_relock`` proves the raw starts and their tags under unlock and
+  relock on the unit, but it is not part of the ``mtf_link_rx`` contract
+  and the composition does not use it. Three pieces are missing. The close
+  IDs are proven only on the grid (with lane 0 missing, lane 1 wins the
+  vote in the small configuration). The ``inv_grid_`` and ``inv_tracked_``
+  invariants of ``event_once`` are functions of one periodic grid, so after
+  a relock, or a window without an event, they would have to follow the
+  raw start history instead. ``header_on_grid`` would then have to name the
+  due cycles of every released event instead of the slots of one grid.
 - No cover or planted check reaches the abort trailer in a formal run. It
   needs a header on the port before the reset, some 230 cycles after the
   first record. The ``reset_mid_frame`` and ``reset_dp`` cases reach it in
@@ -2334,6 +2404,13 @@ counted as a gap in the cycle before its abort trailer.
 After the count of events owed in the ``mtf_out`` contract was widened to 13
 bits, ``single_muon``, ``reset_mid_frame``, ``long_stall`` and
 ``record_fifo_stall`` passed again.
+
+The properties of ``link_rx_relock`` run in ``mtf_link_rx_event_chk`` of
+``dv/checkers/mtf_event_front_chk.sv`` as ``raw_start_on_timer`` and
+``raw_tag_on_timer``, with the same slot timer written for simulation.
+They passed in ``make top/slot_unlock`` (unlock after four empty windows
+and relock, late headers) and ``make top/relock_traffic`` (``CTRL.RELOCK``
+between windows and inside one).
 
 Mutants
 -------

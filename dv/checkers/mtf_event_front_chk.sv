@@ -203,6 +203,102 @@ module mtf_link_rx_event_chk (
       {close_bunch_id, close_event_id} == lane0_id[!slot[0]])
   else $error("close IDs are not those of the lane 0 header");
 
+  // SLOT TIMER WITH UNLOCK
+  // The starts against the slot timer rules in every case, unlock and relock
+  // included. A port header is taken one cycle later, with CTRL of that
+  // cycle, as the lane input register takes it. A second header of a lane
+  // in one window is late.
+  localparam integer MISS_UNLOCK = 4;
+  localparam integer RAW_DELAY = SLOT_START + L_IN - L_FMT - 1 - SKEW_MAX;
+  localparam integer LOCK_WAIT = EVENT_PERIOD + 2;
+
+  logic [N_LANE-1:0] timer_header;
+  logic timer_locked;
+  int timer_phase;
+  logic [TAG_W-1:0] timer_tag;
+  logic timer_released;
+  logic timer_hit;
+  logic [N_LANE-1:0] timer_seen;
+  int timer_miss;
+  logic timer_pending;
+  int since_release;
+  logic timer_request;
+  logic timer_in_window;
+  logic timer_window_end;
+  logic timer_lock_ready;
+  logic [N_LANE-1:0] timer_joined;
+  logic timer_hit_now;
+
+  assign timer_request = cfg_relock || !cfg_en;
+  assign timer_in_window = timer_locked &&
+      (timer_phase >= EVENT_PERIOD - SKEW_MAX || timer_phase <= SKEW_MAX);
+  assign timer_window_end = timer_locked && timer_phase == SKEW_MAX;
+  assign timer_lock_ready = !timer_locked && cfg_en &&
+      (!timer_released || since_release >= LOCK_WAIT);
+  assign timer_joined = !cfg_en ? '0 : timer_lock_ready ? timer_header :
+      timer_in_window ? timer_header & ~timer_seen : '0;
+  assign timer_hit_now = timer_hit || timer_joined != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timer_header <= '0;
+      timer_locked <= 1'b0;
+      timer_phase <= 0;
+      timer_tag <= '0;
+      timer_released <= 1'b0;
+      timer_hit <= 1'b0;
+      timer_seen <= '0;
+      timer_miss <= 0;
+      timer_pending <= 1'b0;
+      since_release <= 0;
+    end else begin
+      timer_header <= header_in;
+      if (since_release < 255) since_release <= since_release + 1;
+
+      if (timer_lock_ready && timer_joined != '0) begin
+        timer_locked <= 1'b1;
+        timer_phase <= 1;
+        timer_hit <= 1'b1;
+        timer_seen <= timer_joined;
+        timer_miss <= 0;
+        timer_pending <= 1'b0;
+      end else if (timer_locked) begin
+        timer_phase <= timer_phase == EVENT_PERIOD - 1 ? 0 : timer_phase + 1;
+        if (timer_window_end) begin
+          timer_hit <= 1'b0;
+          timer_seen <= '0;
+          timer_pending <= 1'b0;
+          timer_miss <= timer_hit_now ? 0 : timer_miss + 1;
+          if (timer_pending || timer_request ||
+              (!timer_hit_now && timer_miss == MISS_UNLOCK - 1)) begin
+            timer_locked <= 1'b0;
+          end
+          if (timer_hit_now) begin
+            timer_tag <= timer_tag + 1'b1;
+            timer_released <= 1'b1;
+            since_release <= 1;
+          end
+        end else if (timer_in_window) begin
+          timer_hit <= timer_hit_now;
+          timer_seen <= timer_seen | timer_joined;
+          timer_pending <= timer_pending || timer_request;
+        end else if (timer_request) begin
+          timer_locked <= 1'b0;
+        end
+      end
+    end
+  end
+
+  raw_start_on_timer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_raw_start == (timer_released && since_release == RAW_DELAY))
+  else $error("raw start %0d cycles after the last release", since_release);
+
+  raw_tag_on_timer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_raw_start |-> m_raw_tag == timer_tag - 1'b1)
+  else $error("raw start tag %0d, %0d events released", m_raw_tag, timer_tag);
+
 endmodule
 
 module mtf_stub_fmt_event_chk (

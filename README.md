@@ -241,8 +241,11 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
   lane 0 wins every vote, and at 12 lanes the bound checker compares them
   with lane 0 only where every header of the window agrees.
-- Between resets `event_once` keeps the slot timer locked, and no formal
-  run reaches an abort trailer, which needs about 460 cycles from reset.
+- Between resets `event_once` keeps the slot timer locked. The starts of
+  `mtf_link_rx` under unlock and relock are proven on the unit alone
+  (`make formal/link_rx_relock`) and are not yet part of the composition.
+  No formal run reaches an abort trailer, which needs about 460 cycles
+  from reset.
   Simulation sends one (`reset_mid_frame`, `reset_dp`,
   `reset_apb_mid_frame`).
 - The header's `DROPPED` count saturates at 255, so after 256 or more
