@@ -242,11 +242,12 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   with lane 0 only where every header of the window agrees.
 - Between resets `event_once` keeps the slot timer locked. The starts of
   `mtf_link_rx` under unlock and relock are proven on the unit alone
-  (`make formal/link_rx_relock`) and are not yet part of the composition.
-  No formal run reaches an abort trailer, which needs about 460 cycles
-  from reset.
-  Simulation sends one (`reset_mid_frame`, `reset_dp`,
-  `reset_apb_mid_frame`).
+  (`make formal/link_rx_relock`), whose timer takes from the RTL that a
+  header meets the `CTRL` value of the following cycle, which the
+  specification does not state, and they are not yet part of the
+  composition. No formal run reaches an abort trailer, which needs about
+  460 cycles from reset, and simulation sends one (`reset_mid_frame`,
+  `reset_dp`, `reset_apb_mid_frame`).
 - The header's `DROPPED` count saturates at 255, so after 256 or more
   events dropped in a row the next header's tag is not the last one plus
   one plus `DROPPED`, and the order properties make an exception at 255.
