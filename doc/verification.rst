@@ -2850,9 +2850,8 @@ failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
 two cores. The last run from a clean clone, with six jobs (``CI_JOBS=6``)
-beside two layouts of four cores each and a gate-level run, took 4,192 s
-and printed ``142 passed, 0 failed`` with no known failures, so it missed
-the 30-minute aim on the loaded machine:
+beside two layouts of four cores each at a lower priority (``nice`` 15),
+took 1,114 s and printed ``161 passed, 0 failed`` with no known failures:
 
 .. list-table::
    :header-rows: 1
@@ -2862,30 +2861,34 @@ the 30-minute aim on the loaded machine:
      - Time
      - Result
    * - ``test``
-     - 2,577 s
+     - 1,107 s
      - every check passed
    * - ``coverage``
-     - 3 s
+     - 1 s
      - lines, branches and 43 of 43 cover points passed
+   * - ``formal``
+     - 1,056 s
+     - all 16 proofs passed
    * - ``mutants``
-     - 1,611 s
+     - 799 s
      - every row and proof passed
-   * - ``lint``, beside ``test``
-     - 229 s
+   * - ``lint``
+     - 97 s
      - every check passed
-   * - ``elab``, beside ``test``
-     - 801 s
+   * - ``elab``
+     - 243 s
      - every check passed
-   * - ``formal``, beside the others, one proof at a time
-     - 3,119 s
-     - all 15 proofs passed
 
-That run was made on a clean clone before the layout figures of the README
-and the Metal2 and Metal3 limits of ``syn/fastroute.tcl`` were added, and
-CI runs neither.
+The proofs are held to ``FORMAL_TIMEOUT`` (1,200 s) of wall time. An
+earlier run of this schedule, with the layouts at the same priority as CI
+and other proofs and builds beside it (a load of about 25 on 8 cores),
+passed every other check but failed ``out_frames`` and ``contract_mtf_out``
+on that limit, with one task of ``out_frames`` at 140 s of CPU in 1,054 s.
+``test`` has run at a lower priority than the proofs since then. A machine
+that is loaded that heavily can still stop a proof at its limit.
 
 A run pinned to two cores (``taskset -c 6,7``) on an earlier commit of this
-tree, with the same load from other jobs on the other cores, took
+tree, before every target started at once, with the same load from other jobs on the other cores, took
 4,837 s (test 2,857 s, mutants 1,470 s, formal 2,523 s beside them). Its only
 failure was the path of the gate copy in ``dv/mutants/M24.eqy``, fixed
 since.

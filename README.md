@@ -70,10 +70,11 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run printed `142 passed, 0 failed` with no known failures,
-in 70 minutes on the loaded machine, before the schedule and bench build
-changes described in `doc/verification.rst` (Continuous integration). The
-targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
+issues. The last run, on a clean clone of this tree before the README's
+layout rows of the same day, printed `161 passed, 0 failed` with no known
+failures in 19 minutes (1,114 s, six jobs, beside two layouts at a lower
+priority), against the aim of half an hour (`doc/verification.rst`,
+Continuous integration). The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
 `make pnr`, `make gate` and `make gate-rtl`.
 
 ## Measured results
@@ -173,7 +174,7 @@ scripts that each run used and the run times are in
 | `mtf_kf_view_state` (piece of `mtf_kf`) | 15,519 | 181,246 | 843 x 843 um | +0.88 / +5.68 ns | +0.42 / +0.20 ns | 15,836 nets, 0 DRC | pass in the second run, 32 min | `make pnr/mtf_kf_view_state` |
 | `mtf_kf_p_ram` (piece of `mtf_kf`) | 21,840 | 405,128 | 1,176 x 1,176 um | +3.89 / +6.91 ns | +0.48 / +0.20 ns | 21,813 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_p_ram` |
 | `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
-| `mtf_track_sel` | 25,908 | 482,124 | 1,140 x 1,140 um | +2.41 / +6.38 ns | +0.46 / +0.19 ns | 25,939 nets, 0 DRC | pass, 208 min, RTL before the handoff path was removed | `make pnr/mtf_track_sel` |
+| `mtf_track_sel` | 30,734 | 510,881 | 1,125 x 1,125 um | +3.37 / +6.56 ns | +0.46 / +0.19 ns | 30,772 nets, 0 DRC | pass, 54 min | `make pnr/mtf_track_sel` |
 
 Cells after synthesis of each piece are from `make pnr/<piece>
 PNR_STAGE=synth`, with the children of a parent as port shells
@@ -201,8 +202,8 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` has not passed as one run on this tree. Every unit and piece
-  has a passing layout (the layout table), but `mtf_track_sel` and
-  `mtf_stub_fmt` passed on earlier RTL or constraints, and `mtf_link_rx`,
+  has a passing layout (the layout table), but `mtf_stub_fmt` passed on
+  earlier constraints, and `mtf_link_rx`,
   `mtf_stub_buf`, `mtf_stub_collect`, `mtf_regs`, `mtf_kf_view_product`
   and the `mtf_kf` glue on an earlier `syn/config.mk` (before the antenna
   margin or the layer limits of `syn/fastroute.tcl`).
@@ -235,8 +236,9 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   SYNTH_SIZE=small`) is the skew that the top clock tree may have.
   Full-size unit models are not built, because synthesis of the larger
   units takes hours each.
-- `.ci/run` took 70 minutes on the loaded machine, against the aim of half
-  an hour.
+- The proofs of `.ci/run` have a wall-clock limit of 20 minutes each, and
+  on a machine loaded to about three times its cores `out_frames` and
+  `contract_mtf_out` reached it in one run, so such a run fails.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
   lane 0 wins every vote, and at 12 lanes the bound checker compares them
   with lane 0 only where every header of the window agrees.
