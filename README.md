@@ -70,8 +70,8 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of this tree before the README's
-layout rows of the same day, printed `161 passed, 0 failed` with no known
+issues. The last run, on a clean clone of this tree before its last
+changes to `README.md` and `doc/`, printed `161 passed, 0 failed` with no known
 failures in 19 minutes (1,114 s, six jobs, beside two layouts at a lower
 priority), against the aim of half an hour (`doc/verification.rst`,
 Continuous integration). The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
