@@ -234,8 +234,7 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   clock and no wires, and their hold slack of +0.09 ns at the slow corner
   and +0.17 ns at the fast one (`make synth SYNTH_TOP=mtf_top
   SYNTH_SIZE=small`) is the skew that the top clock tree may have.
-  Full-size unit models are not built, because synthesis of the larger
-  units takes hours each.
+  The full-size unit models have not been built and joined.
 - The proofs of `.ci/run` have a wall-clock limit of 20 minutes each, and
   on a machine loaded to about three times its cores `out_frames` and
   `contract_mtf_out` reached it in one run, so such a run fails.
@@ -265,14 +264,14 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` is the
   worst setup path of the `mtf_out` layout (`make pnr/mtf_out`).
-- No legal stimulus drops a fit, so a set `FIT_DROP` is checked against the
-  RTL only in `unit/kf`, and the model's fit schedule rests on two readings
-  that the specification leaves open (`doc/verification.rst`, Test plan).
-- No legal stimulus drops a fit, so the reset rule of `FIT_DROP_CNT` is
-  untested, and the cases one edge before a counting bound can fail only by
+- No legal stimulus drops a fit, so a set `FIT_DROP` and the reset rule of
+  `FIT_DROP_CNT` are checked against the RTL only in `unit/kf` or not at
+  all, and the model's fit schedule rests on two readings that the
+  specification leaves open (`doc/verification.rst`, Test plan).
+- The reset cases one edge before a counting bound can fail only by
   over-counting, because the specification allows any part of the count
-  there. With the reset at the slot start the bench still accepts any part
-  of `LIST_FULL_CNT`, where the specification says none
+  there, and with the reset at the slot start the bench still accepts any
+  part of `LIST_FULL_CNT`, where the specification says none
   (`doc/verification.rst`, Test plan).
 - A saturated `QPT` in a sent track is reached only with `KF_KR` unequal to
   `HT_KR` (`kf_sat_qpt`) or after the r-phi state has saturated
