@@ -237,9 +237,12 @@ violations but does not count them.
   placed through the database, because ``place_macro`` moves a tile until
   one pin is centred on a track. With ``place_macro`` the tiles ended
   0.36 um past a track (217 pins). The layout in the README table was made
-  that way and with the common 0.5 ns minimum input delay, so neither the
-  placement of the script nor the 0.2 ns delay has been laid out yet. It
-  also has 18 slew and 13 capacitance violations of at most 0.14 ns.
+  that way and with the common 0.5 ns minimum input delay. It also has 18
+  slew and 13 capacitance violations of at most 0.14 ns. A run with the
+  placement of the script and the 0.2 ns delay was stopped in detailed
+  routing after 27 iterations, still at 115 violations, all shorts and
+  spacing faults on Metal4, Metal5 and TopMetal1 over the tile rows, and
+  falling by about 2 an iteration at 7 minutes each.
 - At full size ``mtf_stub_buf`` has a floorplan of its own. Each lane's five
   256x16 tiles form one row, and the twelve rows face in pairs across six
   logic bands, so the slot counts and write address of a lane sit between
