@@ -346,8 +346,8 @@ used the RTL and scripts of this tree:
 - Of the pieces, ``mtf_kf_view_product`` and the ``mtf_kf`` glue ran before
   the Metal2 and Metal3 limits of ``syn/fastroute.tcl``, which the config
   now gives every piece.
-- ``mtf_regs`` ran with an earlier config, before the antenna margin and the lower
-  densities. Their RTL has not changed since.
+- ``mtf_regs`` ran with an earlier config, before the antenna margin. Its
+  RTL has not changed since.
 
 Units in pieces
 ~~~~~~~~~~~~~~~
