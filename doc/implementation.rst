@@ -343,8 +343,8 @@ used the RTL and scripts of this tree:
 - ``mtf_out``, ``mtf_ht``, ``mtf_stub_fmt`` and the pieces ran on this
   tree's RTL. ``mtf_stub_fmt`` ran with the tile placement and input delay
   given above.
-- Of the pieces, ``mtf_kf_view_product`` and the ``mtf_kf`` glue ran before
-  the Metal2 and Metal3 limits of ``syn/fastroute.tcl``, which the config
+- Of the pieces, the ``mtf_kf`` glue ran before the Metal2 and Metal3
+  limits of ``syn/fastroute.tcl``, which the config
   now gives every piece.
 - ``mtf_regs`` ran with an earlier config, before the antenna margin. Its
   RTL has not changed since.

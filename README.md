@@ -166,7 +166,7 @@ scripts that each run used and the run times are in
 | `mtf_kf_layer_ram` (piece of `mtf_kf`) | 7,748 | 142,561 | 715 x 715 um | +5.46 / +7.48 ns | +0.31 / +0.20 ns | 7,767 nets, 0 DRC | pass, 19 min | `make pnr/mtf_kf_layer_ram` |
 | `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,362 | 169,267 | 779 x 779 um | +0.90 / +3.81 ns | +0.33 / +0.19 ns | 16,463 nets, 0 DRC | pass, 25 min | `make pnr/mtf_kf_engine` |
 | `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
-| `mtf_kf_view_product` (piece of `mtf_kf`) | 22,817 | 258,574 | 1,097 x 1,097 um | +0.88 / +5.67 ns | +0.39 / +0.16 ns | 22,904 nets, 0 DRC | pass, 144 min, before the layer adjustment of `syn/fastroute.tcl` | `make pnr/mtf_kf_view_product` |
+| `mtf_kf_view_product` (piece of `mtf_kf`) | 22,812 | 258,568 | 1,097 x 1,097 um | +1.04 / +5.73 ns | +0.47 / +0.19 ns | 22,906 nets, 0 DRC | pass, 23 min | `make pnr/mtf_kf_view_product` |
 | `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
 | `mtf_kf_view_product_rz` (piece of `mtf_kf`) | 22,689 | 257,550 | 1,094 x 1,094 um | +0.99 / +5.72 ns | +0.41 / +0.17 ns | 22,769 nets, 0 DRC | pass, 37 min | `make pnr/mtf_kf_view_product_rz` |
 | `mtf_kf_view_numerator_rz` (piece of `mtf_kf`) | 13,288 | 159,148 | 777 x 777 um | +1.47 / +5.94 ns | +0.30 / +0.19 ns | 13,628 nets, 0 DRC | pass, 30 min | `make pnr/mtf_kf_view_numerator_rz` |
@@ -203,8 +203,8 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` has not passed as one run on this tree. Every unit and piece
   has a passing layout (the layout table), but `mtf_stub_fmt` passed on
-  earlier constraints, and `mtf_regs`, `mtf_kf_view_product` and the
-  `mtf_kf` glue on an earlier
+  earlier constraints, and `mtf_regs` and the `mtf_kf` glue on an
+  earlier
   `syn/config.mk` (before the antenna margin or the layer limits of
   `syn/fastroute.tcl`).
 - The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
