@@ -202,10 +202,10 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
 - `make pnr` has not passed as one run on this tree. Every unit and piece
-  has a passing layout (the layout table), but `mtf_stub_fmt` passed on
-  earlier constraints, and `mtf_regs` and the `mtf_kf` glue on an
-  earlier
-  `syn/config.mk` (before the antenna margin or the layer limits of
+  has a passing layout (the layout table), but `mtf_stub_fmt` passed only
+  with an earlier tile placement and input delay, and its run on this tree
+  was stopped (below), and `mtf_regs` and the `mtf_kf` glue passed on an
+  earlier `syn/config.mk` (before the antenna margin or the layer limits of
   `syn/fastroute.tcl`).
 - The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
   from `s_job_tag[0]` to `pend_job_reg` against the assumed 3.75 ns input
