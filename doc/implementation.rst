@@ -337,17 +337,11 @@ synthesis, routing and the sign-off checks have not been run at full size.
   pins above the top routing layer.
 
 The README table gives the result of every run. Its times are wall times on
-the shared machine, with two layouts and other jobs running. Not every run
-used the RTL and scripts of this tree:
-
-- ``mtf_out``, ``mtf_ht``, ``mtf_stub_fmt`` and the pieces ran on this
-  tree's RTL. ``mtf_stub_fmt`` ran with the tile placement and input delay
-  given above.
-- Of the pieces, the ``mtf_kf`` glue ran before the Metal2 and Metal3
-  limits of ``syn/fastroute.tcl``, which the config
-  now gives every piece.
-- ``mtf_regs`` ran with an earlier config, before the antenna margin. Its
-  RTL has not changed since.
+the shared machine, with two layouts and other jobs running. Every run used the RTL of
+this tree, and all but two its scripts. ``mtf_stub_fmt`` ran with the tile
+placement and input delay given above, and the ``mtf_kf`` glue ran before
+the Metal2 and Metal3 limits of ``syn/fastroute.tcl``, which the config now
+gives every piece.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

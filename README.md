@@ -154,7 +154,7 @@ scripts that each run used and the run times are in
 | `mtf_stub_buf` | 9,844 | 211,826 | 763 x 763 um | +4.77 / +7.21 ns | +0.37 / +0.19 ns | 9,937 nets, 0 DRC | pass, 11 min | `make pnr/mtf_stub_buf` |
 | `mtf_ht` | 14,786 | 210,977 | 852 x 852 um | +1.82 / +6.09 ns | +0.39 / +0.17 ns | 14,862 nets, 0 DRC | pass, 141 min | `make pnr/mtf_ht` |
 | `mtf_stub_collect` | 24,055 | 422,245 | 1,023 x 1,023 um | +4.08 / +6.87 ns | +0.44 / +0.18 ns | 24,411 nets, 0 DRC | pass, 21 min | `make pnr/mtf_stub_collect` |
-| `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 204 min | `make pnr/mtf_regs` |
+| `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 13 min | `make pnr/mtf_regs` |
 | `mtf_stub_fmt` | 15,577 and 8 macros | 190,557 and 403,913 of macros | 1,690 x 760 um | +0.74 / +5.65 ns | +0.23 / +0.16 ns | 16,032 nets, 0 DRC | pass, 134 min, tiles 0.36 um past a Metal2 track (known issues) | `make pnr/mtf_stub_fmt` |
 | `mtf_rz_filter` (filter, seeds as shells) | 39,609 | 658,547 | 1,343 x 1,343 um | +3.22 / +4.89 ns | +0.32 / +0.15 ns | 40,499 nets, 0 DRC | pass in the second run, 59 min | `make pnr/mtf_rz_filter` |
 | `mtf_rz_seed` (piece of `mtf_rz_filter`) | 9,891 | 112,364 | 669 x 669 um | +1.53 / +5.91 ns | +0.43 / +0.19 ns | 10,074 nets, 0 DRC | pass, 88 min | `make pnr/mtf_rz_seed` |
@@ -204,9 +204,8 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
 - `make pnr` has not passed as one run on this tree. Every unit and piece
   has a passing layout (the layout table), but `mtf_stub_fmt` passed only
   with an earlier tile placement and input delay, and its run on this tree
-  was stopped (below), and `mtf_regs` and the `mtf_kf` glue passed on an
-  earlier `syn/config.mk` (before the antenna margin or the layer limits of
-  `syn/fastroute.tcl`).
+  was stopped (below), and the `mtf_kf` glue passed before the layer
+  limits of `syn/fastroute.tcl`.
 - The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
   from `s_job_tag[0]` to `pend_job_reg` against the assumed 3.75 ns input
   delay (`make pnr/mtf_kf`), where the join of unit models gave this input
