@@ -338,10 +338,8 @@ synthesis, routing and the sign-off checks have not been run at full size.
 
 The README table gives the result of every run. Its times are wall times on
 the shared machine, with two layouts and other jobs running. Every run used
-the RTL of this tree, and all but two used its scripts. ``mtf_stub_fmt`` ran with the tile
-placement and input delay given above, and the ``mtf_kf`` glue ran before
-the Metal2 and Metal3 limits of ``syn/fastroute.tcl``, which the config now
-gives every piece.
+the RTL and scripts of this tree except ``mtf_stub_fmt``, which ran with the
+tile placement and input delay given above.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

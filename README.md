@@ -173,7 +173,7 @@ scripts that each run used and the run times are in
 | `mtf_kf_view_gain` (piece of `mtf_kf`) | 25,907 | 299,095 | 1,161 x 1,161 um | +1.06 / +5.77 ns | +0.32 / +0.14 ns | 26,119 nets, 0 DRC | pass, 51 min | `make pnr/mtf_kf_view_gain` |
 | `mtf_kf_view_state` (piece of `mtf_kf`) | 15,519 | 181,246 | 843 x 843 um | +0.88 / +5.68 ns | +0.42 / +0.20 ns | 15,836 nets, 0 DRC | pass in the second run, 32 min | `make pnr/mtf_kf_view_state` |
 | `mtf_kf_p_ram` (piece of `mtf_kf`) | 21,840 | 405,128 | 1,176 x 1,176 um | +3.89 / +6.91 ns | +0.48 / +0.20 ns | 21,813 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_p_ram` |
-| `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,232 | 448,093 | 1,186 x 1,186 um | +0.27 / +3.22 ns | +0.49 / +0.20 ns | 30,633 nets, 0 DRC | pass, 105 min, without the layer adjustment | `make pnr/mtf_kf` |
+| `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,224 | 447,964 | 1,186 x 1,186 um | +0.39 / +3.28 ns | +0.48 / +0.20 ns | 30,621 nets, 0 DRC | pass, 30 min | `make pnr/mtf_kf` |
 | `mtf_track_sel` | 30,734 | 510,881 | 1,125 x 1,125 um | +3.37 / +6.56 ns | +0.46 / +0.19 ns | 30,772 nets, 0 DRC | pass, 54 min | `make pnr/mtf_track_sel` |
 
 Cells after synthesis of each piece are from `make pnr/<piece>
@@ -201,13 +201,12 @@ PNR_STAGE=synth`, with the children of a parent as port shells
 Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` does not pass.
 
-- `make pnr` has not passed as one run on this tree. Every unit and piece
-  has a passing layout (the layout table), but `mtf_stub_fmt` passed only
-  with an earlier tile placement and input delay, and its run on this tree
-  was stopped (below), and the `mtf_kf` glue passed before the layer
-  limits of `syn/fastroute.tcl`.
-- The `mtf_kf` glue layout has +0.27 ns of setup slack at the slow corner
-  from `s_job_tag[0]` to `pend_job_reg` against the assumed 3.75 ns input
+- `make pnr` does not pass on this tree, because `mtf_stub_fmt` does not
+  route with its current tile placement (below). Every other unit and piece
+  passes with this tree's RTL and scripts (the layout table), each in its
+  own run of `make pnr/<unit>`.
+- The `mtf_kf` glue layout has +0.39 ns of setup slack at the slow corner
+  from `s_job_tag[2]` to `pend_job_reg` against the assumed 3.75 ns input
   delay (`make pnr/mtf_kf`), where the join of unit models gave this input
   +1.21 ns before layout (`make build/synth_small/mtf_kf/model_slow.lib
   SYNTH_SIZE=small`).
