@@ -71,11 +71,12 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
 issues. The last run, on a clean clone of this tree before its last
-changes to `README.md` and `doc/`, printed `161 passed, 0 failed` with no known
-failures in 19 minutes (1,114 s, six jobs, beside two layouts at a lower
-priority), against the aim of half an hour (`doc/verification.rst`,
-Continuous integration). The targets outside CI are `make accuracy`, `make synth`, `make area/<unit>`,
-`make pnr`, `make gate` and `make gate-rtl`.
+changes to `README.md` and `doc/`, printed `161 passed, 0 failed` with no
+known failures in 19 minutes (1,114 s, six jobs, beside two layouts at a
+lower priority), against the aim of half an hour (`doc/verification.rst`,
+Continuous integration). The targets outside CI are `make accuracy`,
+`make synth`, `make area/<unit>`, `make pnr`, `make gate` and
+`make gate-rtl`.
 
 ## Measured results
 
@@ -155,7 +156,7 @@ scripts that each run used and the run times are in
 | `mtf_ht` | 14,786 | 210,977 | 852 x 852 um | +1.82 / +6.09 ns | +0.39 / +0.17 ns | 14,862 nets, 0 DRC | pass, 141 min | `make pnr/mtf_ht` |
 | `mtf_stub_collect` | 24,055 | 422,245 | 1,023 x 1,023 um | +4.08 / +6.87 ns | +0.44 / +0.18 ns | 24,411 nets, 0 DRC | pass, 21 min | `make pnr/mtf_stub_collect` |
 | `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 13 min | `make pnr/mtf_regs` |
-| `mtf_stub_fmt` | 15,577 and 8 macros | 190,557 and 403,913 of macros | 1,690 x 760 um | +0.74 / +5.65 ns | +0.23 / +0.16 ns | 16,032 nets, 0 DRC | pass, 134 min, tiles 0.36 um past a Metal2 track (known issues) | `make pnr/mtf_stub_fmt` |
+| `mtf_stub_fmt` | 15,577 and 8 macros | 190,557 and 403,913 of macros | 1,690 x 760 um | +0.74 / +5.65 ns | +0.23 / +0.16 ns | 16,032 nets, 0 DRC | pass, 134 min, with an earlier tile placement and input delay (known issues) | `make pnr/mtf_stub_fmt` |
 | `mtf_rz_filter` (filter, seeds as shells) | 39,609 | 658,547 | 1,343 x 1,343 um | +3.22 / +4.89 ns | +0.32 / +0.15 ns | 40,499 nets, 0 DRC | pass in the second run, 59 min | `make pnr/mtf_rz_filter` |
 | `mtf_rz_seed` (piece of `mtf_rz_filter`) | 9,891 | 112,364 | 669 x 669 um | +1.53 / +5.91 ns | +0.43 / +0.19 ns | 10,074 nets, 0 DRC | pass, 88 min | `make pnr/mtf_rz_seed` |
 | `mtf_kf_recip` (piece of `mtf_kf`) | 6,107 | 68,729 | 531 x 531 um | +3.73 / +6.81 ns | +0.39 / +0.17 ns | 6,132 nets, 0 DRC | pass, 53 min | `make pnr/mtf_kf_recip` |
