@@ -211,15 +211,17 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   delay (`make pnr/mtf_kf`), where the join of unit models gave this input
   +1.21 ns before layout (`make build/synth_small/mtf_kf/model_slow.lib
   SYNTH_SIZE=small`).
-- `mtf_stub_fmt` passes only as laid out with its SRAM tiles 0.36 um past a
-  Metal2 track (217 of 342 pins on a track) and the common 0.5 ns minimum
-  input delay. A run with the tile placement of `syn/macro_rows.tcl`
-  (0.25 um, 225 pins) and its 0.2 ns minimum input delay was stopped in
-  detailed routing after 27 iterations with 115 shorts and spacing faults
-  on Metal4, Metal5 and TopMetal1, about 7 minutes an iteration (`make
-  pnr/mtf_stub_fmt`). The passing layout also has 18 slew and 13
-  capacitance violations of at most 0.14 ns, which the pass criteria do
-  not count.
+- `mtf_stub_fmt` misses its layout with the SRAM tiles' pins on the Metal2
+  tracks after two attempts: the first left 133 violations where one tile
+  row was off the track grid, and the second, with the placement of
+  `syn/macro_rows.tcl` (0.25 um past a track, 225 of 342 pins on a track)
+  and a 0.2 ns minimum input delay, was stopped in detailed routing after
+  27 iterations with 115 shorts and spacing faults on Metal4, Metal5 and
+  TopMetal1 (`make pnr/mtf_stub_fmt`). The best figure is the passing
+  layout of the table, with the tiles where `place_macro` put them (0.36 um
+  past a track, 217 pins) and the common 0.5 ns minimum input delay, which
+  also has 18 slew and 13 capacitance violations of at most 0.14 ns that
+  the pass criteria do not count.
 - `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns,
   because repair after clock-tree synthesis reached its buffer cap with
   every hold slack already above +0.118 ns (`make pnr/mtf_kf_update`).
