@@ -69,6 +69,7 @@ export DIE_AREA = 0 0 1690 760
 export CORE_AREA = 20 20 1670 740
 export CORE_UTILIZATION =
 export MACRO_PLACEMENT_TCL = $(MTF_ROOT)/syn/macro_rows.tcl
+export MTF_PLACE_MACRO = 1
 export POST_MACRO_PLACE_TCL = $(MTF_ROOT)/syn/macro_blockage.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude left:0-115 -exclude left:295-475 -exclude left:650-760 \

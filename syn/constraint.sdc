@@ -6,12 +6,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORTS
 # Every port is registered at its far end in a block on the same clock. The
-# neighbour gets 30 % of the period on each side. The minimum delays are the
-# fastest flop-to-port delay we expect outside (input) and the hold time of a
-# receiving flop plus clock skew (output).
+# neighbour gets 30 % of the period on each side. For hold, a neighbour's flop
+# changes an input no earlier than 0.2 ns after the clock, and an output must
+# stay stable for 0.2 ns after it, which covers the 0.23 ns that the fastest
+# flop-to-port path reached in the join of unit models at the fast corner.
 set io_max [expr {0.3 * $clk_period}]
-set input_min 0.5
-set output_min 0.2
+set io_hold 0.2
 set data_inputs [all_inputs -no_clocks]
 
 # I/O CLOCK
@@ -28,19 +28,9 @@ if {[info exists ::env(MTF_IO_CLOCK_LATENCY)] && $::env(MTF_IO_CLOCK_LATENCY) > 
 }
 
 set_input_delay -max $io_max -clock $io_clock $data_inputs
-set_input_delay -min $input_min -clock $io_clock $data_inputs
-
-# The SRAM pins of mtf_stub_fmt are fed from its inputs through the address
-# and data muxes only, and the SRAMs need more hold time than a flop. The
-# flops of mtf_link_rx and mtf_regs reach these inputs from 0.23 ns after the
-# clock at the fast corner when the top is timed from the unit models, so
-# the unit's hold repair works against 0.2 ns on every input.
-if {$::env(DESIGN_NAME) == "mtf_stub_fmt"} {
-  set_input_delay -min 0.2 -clock $io_clock $data_inputs
-}
-
+set_input_delay -min $io_hold -clock $io_clock $data_inputs
 set_output_delay -max $io_max -clock $io_clock [all_outputs]
-set_output_delay -min $output_min -clock $io_clock [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock $io_clock [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]

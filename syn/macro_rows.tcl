@@ -70,7 +70,19 @@ proc snap_up {value pitch offset} {
 # place_macro would move each tile until one pin is centred on a Metal2
 # track, which undoes the offset above, so the tiles are placed through the
 # database.
+# With MTF_PLACE_MACRO=1 the tiles go through place_macro from an unsnapped
+# origin instead. That is how the passing mtf_stub_fmt layout was placed
+# (0.36 um past a track, 217 pins), and the database placement above did not
+# route there.
+set use_place_macro [expr {[info exists ::env(MTF_PLACE_MACRO)] && $::env(MTF_PLACE_MACRO) == 1}]
+
 proc place_tile {inst x y orientation} {
+  global dbu use_place_macro
+  if {$use_place_macro} {
+    place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] \
+      [expr {double($y) / $dbu}]] -orientation $orientation
+    return
+  }
   $inst setOrient $orientation
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
@@ -105,7 +117,10 @@ if {$band_height < 3 * $halo} {
 }
 
 lassign [m2_offset [[lindex $macros 0 1] getMaster]] m2_offset on_track signal_pins
-set x_left [snap_up [expr {[$core xMin] + $edge_gap}] $m2_pitch $m2_offset]
+set x_left [expr {[$core xMin] + $edge_gap}]
+if {!$use_place_macro} {
+  set x_left [snap_up $x_left $m2_pitch $m2_offset]
+}
 set column_step 0
 if {$tiles_per_row > 1} {
   set column_step [expr {(($core_width - $width - 2 * $edge_gap) / ($tiles_per_row - 1) \
