@@ -60,7 +60,7 @@ export PDN_TCL = $(MTF_ROOT)/syn/pdn.tcl
 export POST_GLOBAL_ROUTE_TCL = $(MTF_ROOT)/syn/antenna.tcl
 export PRE_CTS_TCL = $(MTF_ROOT)/syn/repair_cap.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MTF_ROOT)/syn/repair_cap.tcl
-export MTF_MAX_BUFFER_PERCENT ?= 100
+export MTF_REPAIR_ROUNDS ?= 4
 
 ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_stub_fmt-small)
 # GEOMETRY BANKS
