@@ -12,16 +12,27 @@ Constraints
 
 Every unit port is taken to be registered at its far end, in a neighbour on
 the same clock. The neighbour gets 30 % of the period on each side, so every
-unit input and output is timed against 3.75 ns. The minimum delays are 0.5 ns
-on inputs and 0.2 ns on outputs.
+unit input and output is timed against 3.75 ns. For hold, every unit and
+piece takes one budget of 0.2 ns on both sides:
 
-- Every input of ``mtf_stub_fmt`` has a minimum delay of 0.2 ns. Its SRAM
-  address and data pins are fed from inputs through muxes only, and the
-  flops of ``mtf_link_rx`` and ``mtf_regs`` reach those inputs from 0.23 ns
-  after the clock at the fast corner in the top join. The other units keep
-  0.5 ns, which is later than that arrival, so their layouts repair hold
-  against a later input than the top gives them. The join meets hold on
-  their inputs before any layout repair.
+- an input changes no earlier than 0.2 ns after the clock
+  (``set_input_delay -min 0.2``),
+- an output stays stable for at least 0.2 ns after the clock
+  (``set_output_delay -min -0.2``), so every output is checked for hold.
+
+The figure covers the 0.23 ns at which the fastest flop of a neighbour
+reached a unit input at the fast corner in the join of unit models. An
+earlier constraint set the output minimum to +0.2 ns, which let an output
+change 0.2 ns before the clock and checked no output for hold, and gave most
+inputs 0.5 ns. The SRAM inputs of ``mtf_stub_fmt`` had their own exception
+at 0.2 ns, which is now the rule.
+
+- A piece laid out with its children as shells has a flop-to-port path on
+  most of its outputs, and each one needs a hold buffer under this budget.
+  ``mtf_kf_update`` had 2,032 hold endpoints after clock-tree synthesis,
+  more than the repair's cap of 20 % of the instances, so
+  ``syn/repair_cap.tcl`` raises the cap in the repairs after clock-tree
+  synthesis and global routing (to 100 %, and 400 % for that piece).
 - At the top the reset ports only assert the synchronizers, so they are false
   paths there. Inside a unit the reset is an ordinary synchronous input.
 - The full-size layout of ``mtf_stub_buf`` times its ports against a
