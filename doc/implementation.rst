@@ -32,7 +32,8 @@ at 0.2 ns, which is now the rule.
   ``mtf_kf_update`` had 2,032 hold endpoints after clock-tree synthesis,
   more than the repair's cap of 20 % of the instances, so
   ``syn/repair_cap.tcl`` raises the cap in the repairs after clock-tree
-  synthesis and global routing (to 100 %, and 400 % for that piece).
+  synthesis and global routing to 100 % and runs a repair that reaches it
+  again, up to four rounds.
 - At the top the reset ports only assert the synchronizers, so they are false
   paths there. Inside a unit the reset is an ordinary synchronous input.
 - The full-size layout of ``mtf_stub_buf`` times its ports against a
