@@ -301,8 +301,12 @@ type. Frames are never reordered, interleaved or repeated.
 
 The header is presented in cycle ``S + D_OUT`` with ``D_OUT = 274``, whatever
 the event holds, as long as the previous frame has ended. With ``tready`` high
-the tracks follow on consecutive cycles and the trailer after them, so the
-last track of an event leaves by ``S + D_OUT + 24``. A header that leaves
+the tracks follow on consecutive cycles, so the last track of an event
+leaves by ``S + D_OUT + 24``. The trailer is presented in the later of the
+cycle after the last track and cycle ``S + D_VTX``, with ``D_VTX = 304``,
+because it carries the event's vertex (see `Vertex`_). A frame whose header
+left late presents its trailer in the cycle after its last track or, with no
+track, after its header, if that is later than ``S + D_VTX``. A header that leaves
 after its due cycle, behind a stalled frame, may be followed by one idle
 cycle before its first track.
 
@@ -432,9 +436,62 @@ counting from 0 in arrival order.
    * - ``[39:36]``
      - ``TAG``
      - As in the header, zero in an abort trailer
-   * - ``[127:40]``
+   * - ``[40]``
+     - ``VTX_VALID``
+     - The vertex window sum reached ``VTX_MIN_SUM``
+   * - ``[56:41]``
+     - ``VTX_Z0``
+     - Vertex z0, two's complement, z LSB, zero when ``VTX_VALID`` is clear
+   * - ``[69:57]``
+     - ``VTX_SUM``
+     - Weight sum of the vertex window, unsigned
+   * - ``[93:70]``
+     - ``VTX_MASK``
+     - Bit ``i`` set when the ``i``-th track of the frame in sent order lies
+       within ``VTX_WIN`` of ``VTX_Z0``, zero when ``VTX_VALID`` is clear
+   * - ``[127:94]``
      - Zero
      -
+
+The vertex fields are those of the event's selected tracks whether or not the
+frame is truncated, so a truncated trailer carries the same vertex fields as
+the trailer of the untruncated frame, and the mask bits of the cut tracks are
+set by the same rule. An abort trailer has every vertex field zero.
+
+Vertex
+~~~~~~
+
+Every event gets a primary-vertex estimate from a histogram of the z0 of its
+selected tracks, that is the ``N_TRACKS`` tracks of its header, whether or not
+they are sent. Let ``s = VTX_BIN_SHIFT``. A selected track is entered when:
+
+- its ``SAT`` bit is clear,
+- its layer count (the number of bits set in ``LAYER_MASK``) is at least
+  ``VTX_MIN_LAYERS``,
+- its bin ``b = (Z0 >>> s) + 64`` lies in 0 to 127.
+
+An entered track adds its weight ``VTX_WEIGHT[min(31, |QPT| >>> 10)]`` to bin
+``b``, so the weight is indexed by ``|QPT|`` in half-column steps and entry 31
+covers everything beyond 15.5 columns. Bin ``b`` holds the sum ``H[b]`` of the
+weights of its tracks, and bins outside 0 to 127 count as zero. Window ``k``,
+for ``k`` from 0 to 127, has the sum ``W[k] = H[k - 1] + H[k] + H[k + 1]``.
+The vertex window is the ``k`` with the largest ``W[k]``. Among windows of
+equal sum the one with the larger ``H[k]`` wins, and among those the lowest
+``k``. Then:
+
+- ``VTX_SUM = W[k]``, which never saturates (24 tracks of weight 255 make
+  6,120),
+- ``VTX_VALID`` is set when ``VTX_SUM >= VTX_MIN_SUM``,
+- ``VTX_Z0 = (k - 64) * 2^s + 2^(s - 1)``, the centre of bin ``k``, when
+  ``VTX_VALID`` is set, and 0 otherwise,
+- bit ``i`` of ``VTX_MASK``, for ``i < N_TRACKS``, is set when ``VTX_VALID``
+  is set and ``|Z0 - VTX_Z0| <= VTX_WIN`` for the ``i``-th track in sent
+  order. The test uses every selected track, entered or not. Bits at
+  ``N_TRACKS`` and above are zero.
+
+An event with no entered track has ``VTX_SUM = 0`` and ``VTX_VALID`` clear.
+An event dropped whole sends no trailer, and its vertex is lost with it.
+``VTX_CNT`` counts the trailers transferred with ``VTX_VALID`` set.
 
 Back-pressure
 ~~~~~~~~~~~~~
@@ -483,7 +540,7 @@ writes.
      - ``ID``
      - RO
      - ``0x4D544631``
-     - Block identifier
+     - Block identifier, ``0x4D544657`` in the wide build
    * - ``0x004``
      - ``CTRL``
      - RW
@@ -603,6 +660,11 @@ writes.
      - RO
      - 0
      - Late frames discarded, all lanes
+   * - ``0x074``
+     - ``VTX_CNT``
+     - RO
+     - 0
+     - Trailers transferred with ``VTX_VALID`` set
    * - ``0x080 + 4i``
      - ``LANE_ERR_CNT[i]``
      - RO
@@ -638,6 +700,33 @@ writes.
      - RW
      - 0
      - ``[17:0]`` ``2^29 / (R_NOM[b] - R_NOM[a])`` for layer pair ``p``
+   * - ``0x300``
+     - ``VTX_BIN_SHIFT``
+     - RW
+     - 6
+     - ``[3:0]`` log2 of the vertex bin width in z LSBs, legal 4 to 8
+   * - ``0x304``
+     - ``VTX_MIN_LAYERS``
+     - RW
+     - 4
+     - ``[2:0]`` layers a track needs to enter the vertex histogram, legal 2
+       to 6
+   * - ``0x308``
+     - ``VTX_WIN``
+     - RW
+     - 96
+     - ``[15:0]`` largest ``|Z0 - VTX_Z0|`` of a track in ``VTX_MASK``, z LSB
+   * - ``0x30C``
+     - ``VTX_MIN_SUM``
+     - RW
+     - 1
+     - ``[12:0]`` least window sum of a valid vertex, legal 1 to 6,120
+   * - ``0x340 + 4j``
+     - ``VTX_WEIGHT[4j + 3 : 4j]``
+     - RW
+     - see below
+     - Vertex weights, entry ``i = 4j + n`` (``j`` 0 to 7) in bits
+       ``[8n+7:8n]``, unsigned
    * - ``0x1000 + 8(32l + c) + 4v``
      - ``MS[l][c][v]``
      - RW
@@ -650,6 +739,13 @@ writes.
      - not reset
      - Geometry entry ``e`` (0 to 1023), word ``w`` (0 to 2). Word 3 is
        unmapped.
+
+The reset value of ``VTX_WEIGHT[i]`` is the nearest integer to
+``192 / (2i + 1)``, at most 100, which is about the pT in GeV/c of the toy
+detector's track at the middle of half-column ``i``. From entry 0 to 31 the
+values are 100, 64, 38, 27, 21, 17, 15, 13, 11, 10, 9, 8, 8, 7, 7, 6, 6, 5,
+5, 5, 5, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3 and 3. A weight of zero leaves its
+range of ``|QPT|`` out of the histogram.
 
 The layer pair index ``p`` runs over ``(a, b)`` with ``a < b`` in the order
 ``(0,1), (0,2), ..., (0,5), (1,2), ..., (4,5)``, so ``p`` goes from 0 to 14.
@@ -827,7 +923,8 @@ at which the logic is out of reset. Before that ``s_axis_tready`` and
 ``pready`` are low.
 
 After a datapath reset every lane discards beats until its next header, the
-slot timer is unlocked, and the event tag restarts at 0. No event released
+slot timer is unlocked, and the event tag restarts at 0. A vertex being
+filled or waiting for its trailer is discarded with its event. No event released
 before the reset produces any more output.
 
 Abort trailer
@@ -894,8 +991,9 @@ processed. An event is dropped whole when it reaches ``S + 46`` with 16
 records held (see `Back-pressure`_), where the records of events neither sent
 nor dropped count as held. It is counted only when it becomes due, like the
 ``DROPPED`` field that reports it, so a reset before then loses the event and
-its count together. ``TRACK_CNT``, ``TRUNC_CNT`` and ``LATE_FRAME_CNT`` count
-the beats and headers transferred before ``L0``.
+its count together. ``TRACK_CNT``, ``TRUNC_CNT``, ``VTX_CNT`` and
+``LATE_FRAME_CNT`` count the beats, trailers and headers transferred before
+``L0``.
 
 ``presetn`` clears every counter and ``STATUS``, so after it the counts
 start again from the events after the reset.
@@ -948,6 +1046,9 @@ latency are those of the full size. What changes is listed below.
    * - ``MIN_LAYERS`` reset and legal range
      - 4, 2 to 6
      - 2, 2 to 2
+   * - ``VTX_MIN_LAYERS`` reset and legal range
+     - 4, 2 to 6
+     - 2, 2 to 2
 
 Each lane is one layer, so the lane select bit of ``STUB_REF`` is always 0
 and a fit always uses both layers, which are also the seed pair. Only lane
@@ -968,3 +1069,52 @@ The block sustains a full event in every slot at this size: four candidates
 with two combinations each, that is 8 fits, in consecutive slots, are all
 started before ``S_F + T_FIT_DEADLINE`` at every phase of the start calendar
 (``make unit/kf_small``, 1,000 such events and no drop).
+
+Wide build
+----------
+
+Defining ``MTF_WIDE`` builds the block with a Hough array of 64 q/pT columns
+by 64 phi0 bins. The column width is that of the default build, so the array
+covers twice the ``|q/pT|``, plus and minus 2/3 c/GeV in the toy detector,
+which reaches a pT of 1.5 GeV/c. Lanes, stubs, candidates, fits, engines,
+the slot schedule, ``D_OUT`` and ``D_VTX`` are those of the default build.
+``MTF_WIDE`` together with ``MTF_SMALL`` builds the small configuration with
+8 columns. What changes is listed below, and everything else is as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Item
+     - Default build
+     - ``MTF_WIDE``
+   * - Hough array, columns x bins
+     - 32 x 64 (small 4 x 8)
+     - 64 x 64 (small 8 x 8)
+   * - Stub beat bend field
+     - ``[4:0]``, 5 bits
+     - ``[38:32]``, 7 bits, and ``[4:0]`` zero
+   * - Track beat ``QPT`` LSB
+     - 1/2048 column
+     - 1/1024 column
+   * - Vertex weight index
+     - ``min(31, |QPT| >>> 10)``
+     - ``min(31, |QPT| >>> 9)``
+   * - ``MS[l][c][v]`` address
+     - ``0x1000 + 8(32l + c) + 4v``
+     - ``0x1000 + 8(64l + c) + 4v``, ``c`` 0 to 63
+   * - ``MS`` r-phi entry (``v = 0``)
+     - ``[15:0]``
+     - ``[17:0]``
+   * - ``ID``
+     - ``0x4D544631``
+     - ``0x4D544657``
+
+The wide bend is two's complement in half-strips, like the default one, and
+reaches plus and minus 63 half-strips. The zero bits of the stub beat are
+covered by the CRC and not checked. The ``QPT`` field keeps its 17 bits and
+position, so it covers plus and minus 64 columns. The vertex weights keep the
+physical meaning of their index. In the small wide configuration the
+scattering table keeps the stride of 64 columns per layer, of which columns
+0 to 7 are mapped.
+

@@ -1,14 +1,19 @@
 // Shared sizes, formats and schedule offsets of the Martigny-TF block.
 
 // Included inside every module body. Define MTF_SMALL for the formal
-// configuration (2 lanes, 4 x 8 array, 2 engines).
+// configuration (2 lanes, 4 x 8 array, 2 engines), and MTF_WIDE for the
+// wide array (64 columns, 8 in the small configuration).
 
 // SIZES
 `ifdef MTF_SMALL
 localparam integer N_LANE = 2;
 localparam integer LANES_PER_LAYER = 1;    // lane l is layer l
 localparam integer N_STUB = 4;             // stubs per lane per event
-localparam integer N_COL = 4;              // q/pT columns
+`ifdef MTF_WIDE
+localparam integer N_COL = 8;              // q/pT columns
+`else
+localparam integer N_COL = 4;
+`endif
 localparam integer N_BIN = 8;              // phi0 bins
 localparam integer N_CAND = 4;
 localparam integer N_ENGINE = 2;
@@ -17,7 +22,11 @@ localparam integer N_GEO_BANK = 4;
 localparam integer N_LANE = 12;
 localparam integer LANES_PER_LAYER = 2;    // lanes 2 l and 2 l + 1 are layer l
 localparam integer N_STUB = 32;
+`ifdef MTF_WIDE
+localparam integer N_COL = 64;
+`else
 localparam integer N_COL = 32;
+`endif
 localparam integer N_BIN = 64;
 localparam integer N_CAND = 24;
 localparam integer N_ENGINE = 8;
@@ -62,8 +71,13 @@ localparam integer HDR_BUNCH_LSB = 24;
 localparam integer BUNCH_ID_W = 12;
 localparam integer HDR_LANE_LSB = 58;
 // stub
+`ifdef MTF_WIDE
+localparam integer STUB_BEND_LSB = 32;
+localparam integer BEND_W = 7;             // signed, half-strips
+`else
 localparam integer STUB_BEND_LSB = 0;
-localparam integer BEND_W = 5;             // signed, half-strips
+localparam integer BEND_W = 5;
+`endif
 localparam integer STUB_SEG_LSB = 5;
 localparam integer SEG_W = 5;
 localparam integer STUB_STRIP_LSB = 10;
@@ -167,8 +181,13 @@ localparam [1:0] OBEAT_HEADER = 2'b01;
 localparam [1:0] OBEAT_TRACK = 2'b10;
 localparam [1:0] OBEAT_TRAILER = 2'b11;
 // track beat
-localparam integer TRK_QPT_LSB = 0;        // 17 b signed, LSB = column / 2048
+localparam integer TRK_QPT_LSB = 0;        // 17 b signed, LSB = column / 2^TRK_QPT_FRAC
 localparam integer TRK_QPT_W = 17;
+`ifdef MTF_WIDE
+localparam integer TRK_QPT_FRAC = 10;
+`else
+localparam integer TRK_QPT_FRAC = 11;
+`endif
 localparam integer TRK_PHI0_LSB = 17;      // 18 b signed, phi LSB
 localparam integer TRK_PHI0_W = 18;
 localparam integer TRK_COT_LSB = 35;       // 14 b signed, LSB = 2^-12
@@ -205,6 +224,33 @@ localparam integer OTRL_TRUNC_BIT = 10;
 localparam integer OTRL_ABORT_BIT = 11;
 localparam integer OTRL_EVENT_LSB = 12;
 localparam integer OTRL_TAG_LSB = 36;
+localparam integer OTRL_VTX_VALID_BIT = 40;
+localparam integer OTRL_VTX_Z0_LSB = 41;
+localparam integer OTRL_VTX_SUM_LSB = 57;
+localparam integer OTRL_VTX_MASK_LSB = 70;
+localparam integer OTRL_VTX_MASK_W = 24;
+
+// VERTEX HISTOGRAM
+localparam integer VTX_N_BIN = 128;
+localparam integer VTX_BIN_W = 7;
+localparam integer VTX_SHIFT_W = 4;        // VTX_BIN_SHIFT, 4 to 8
+localparam integer VTX_SHIFT_MIN = 4;
+localparam integer VTX_SHIFT_MAX = 8;
+localparam integer VTX_N_WEIGHT = 32;
+localparam integer VTX_WEIGHT_W = 8;
+localparam integer VTX_QPT_SHIFT = TRK_QPT_FRAC - 1;  // weight index, half columns
+localparam integer VTX_SUM_W = 13;         // 24 x 255 = 6120
+localparam integer VTX_SUM_MAX = 6120;
+localparam integer VTX_Z0_W = 16;          // bin centre, z LSB
+localparam integer VTX_WIN_W = 16;
+localparam integer VTX_LAYERS_W = 3;
+// selected track (track_sel -> z0_hist), two per cycle
+localparam integer VT_Z0_LSB = 0;          // TRK_Z0_W, signed
+localparam integer VT_QPT_LSB = VT_Z0_LSB + TRK_Z0_W;      // |QPT|, TRK_QPT_W, unsigned
+localparam integer VT_LAYERS_LSB = VT_QPT_LSB + TRK_QPT_W; // layer count
+localparam integer VT_SAT_BIT = VT_LAYERS_LSB + VTX_LAYERS_W;
+localparam integer VT_INDEX_LSB = VT_SAT_BIT + 1;          // sent order, NCAND_W
+localparam integer VT_W = VT_INDEX_LSB + 5;
 
 // KALMAN ENGINE STATE (per view; the x part enters the update KF_X_LATE cycles after P)
 localparam integer KF_VR_W = VAR_W + 1;    // max(VAR + MS, 1)
@@ -278,8 +324,11 @@ localparam integer T_LIST_DONE = 108;      // first candidate streamed to rz
 localparam integer T_JEV = 118;            // rz event marker, jobs from T_JEV + 1
 localparam integer T_FIT_DEADLINE = 155;   // last dispatch cycle
 localparam integer T_SEL_DONE = 262;       // selection result to out
+localparam integer T_VTX_EV = T_SEL_DONE;  // vertex event marker, tracks 2 a cycle after it
+localparam integer T_VTX_DONE = 290;       // vertex record to out
 localparam integer D_OUT_F = 266;          // output header cycle after S_F
 localparam integer D_OUT = L_IN + D_OUT_F; // output header cycle after S
+localparam integer D_VTX = 304;            // earliest trailer cycle after S
 
 // MISC FIELDS
 localparam integer NCAND_W = 5;            // 0..24 candidates or tracks
@@ -287,7 +336,13 @@ localparam integer NFIT_W = 6;             // 0..48 fits
 localparam integer NSTUBS_W = 9;           // 0..384 stubs per event
 localparam integer CNT8_W = 8;             // saturating per-event counts
 localparam integer RES_W = OUT_DATA_W;     // fitted track = output track beat
+`ifdef MTF_WIDE
+localparam integer MS_ENTRY_W = 18;        // r-phi entry, r-z uses the low 16 bits
+localparam integer MS_COL_STRIDE = 64;     // columns per layer in the MS window
+`else
 localparam integer MS_ENTRY_W = 16;
+localparam integer MS_COL_STRIDE = 32;
+`endif
 localparam integer N_MS = N_LAYER * N_COL * 2;  // layer, column, view
 localparam integer WIN16_W = 16;           // Z_WIN, Z0_WIN, COT_WIN, margin
 localparam integer N_PAIR = N_LAYER * (N_LAYER - 1) / 2;
