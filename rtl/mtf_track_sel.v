@@ -19,7 +19,12 @@ module mtf_track_sel (
     m_sel_sat,
     trk_rd_index,
     trk_rd_data,
-    trk_release
+    trk_release,
+    m_vtx_ev,
+    m_vtx_ev_tag,
+    m_vtx_ev_n_tracks,
+    m_vtx_trk_valid,
+    m_vtx_trk
 );
 
   `include "mtf_defs.vh"
@@ -46,6 +51,13 @@ module mtf_track_sel (
   localparam integer FORCE_AT = STEPS + 1;
   localparam [TIMER_W-1:0] TIMER_LOAD = SEL_TIMER[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMER_FORCE = FORCE_AT[TIMER_W-1:0];
+  localparam integer VTX_LANES = 2;  // vertex feed tracks per cycle
+  localparam integer VTX_STEPS = N_TRACK / VTX_LANES;
+  localparam integer VTX_STEP_W = VTX_STEPS > 1 ? $clog2(VTX_STEPS) : 1;
+  localparam integer VTX_LAST = VTX_STEPS - 1;
+  localparam [VTX_STEP_W-1:0] VTX_LAST_STEP = VTX_LAST[VTX_STEP_W-1:0];
+  localparam integer MASK_FIELD_W = TRK_REF_LSB - TRK_MASK_LSB;  // LAYER_MASK of the track beat
+  localparam integer VFIELD_W = TRK_Z0_W + TRK_QPT_W + MASK_FIELD_W + 1;  // z0, qpt, mask, sat
 
   // PORTS
   input wire clk;
@@ -70,6 +82,12 @@ module mtf_track_sel (
   input wire [NCAND_W-1:0] trk_rd_index;
   output wire [RES_W-1:0] trk_rd_data;
   input wire trk_release;
+  // vertex feed: marker at T_VTX_EV, then two tracks a cycle in sent order
+  output reg m_vtx_ev;
+  output reg [TAG_W-1:0] m_vtx_ev_tag;
+  output reg [NCAND_W-1:0] m_vtx_ev_n_tracks;
+  output reg [VTX_LANES-1:0] m_vtx_trk_valid;
+  output reg [VTX_LANES*VT_W-1:0] m_vtx_trk;
 
   // EVENT QUEUE
   // Entries from the marker to the selection result. Pointers carry a wrap bit.
@@ -365,6 +383,146 @@ module mtf_track_sel (
   endgenerate
 
   assign trk_rd_data = bank_rdata[{rd_set_reg, rd_bank_reg}];
+
+  // VERTEX FIELDS
+  // A narrow copy of every stored fit, in flops, gives the vertex feed two
+  // read ports of its own, so that it never competes with the reads of out.
+  reg [VFIELD_W-1:0] vtx_field_reg[0:N_SET-1][0:N_FIT-1];
+  integer vs;
+  integer ve;
+  integer vc;
+
+  always @(posedge clk) begin
+    for (vs = 0; vs < N_SET; vs = vs + 1) begin
+      for (ve = 0; ve < N_FIT; ve = ve + 1) begin
+        for (vc = 0; vc < N_COMB; vc = vc + 1) begin
+          if (wr_valid[vc] && ev_set == vs[SET_W-1:0] &&
+              wr_entry[vc*ENTRY_W+:ENTRY_W] == ve[ENTRY_W-1:0]) begin
+            vtx_field_reg[vs][ve] <= {
+              wr_data[vc*RES_W+TRK_SAT_BIT],
+              wr_data[vc*RES_W+TRK_MASK_LSB+:MASK_FIELD_W],
+              wr_data[vc*RES_W+TRK_QPT_LSB+:TRK_QPT_W],
+              wr_data[vc*RES_W+TRK_Z0_LSB+:TRK_Z0_W]
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // VERTEX FEED
+  // The first pair is looked up in the issue cycle, one cycle before the
+  // marker, so that every pair leaves registered two cycles after its lookup.
+  reg vtx_run_reg;
+  reg [VTX_STEP_W-1:0] vtx_step_reg;
+  reg [SET_W-1:0] vtx_set_reg;
+  reg vtx_real_reg;
+  reg [NCAND_W-1:0] vtx_n_reg;
+
+  wire vtx_look = issue || vtx_run_reg;
+  wire [VTX_STEP_W-1:0] vtx_step = issue ? {VTX_STEP_W{1'b0}} : vtx_step_reg;
+  wire [SET_W-1:0] vtx_set = issue ? evq_set_reg[iss] : vtx_set_reg;
+  wire vtx_real = issue ? evq_claimed_reg[iss] : vtx_real_reg;
+  wire [NCAND_W-1:0] vtx_n = issue ? evq_n_tracks_reg[iss] : vtx_n_reg;
+  wire [NCAND_W-1:0] vtx_first = {{(NCAND_W - VTX_STEP_W) {1'b0}}, vtx_step} << 1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vtx_run_reg  <= 1'b0;
+      vtx_step_reg <= {VTX_STEP_W{1'b0}};
+    end else if (vtx_look) begin
+      vtx_run_reg  <= vtx_step != VTX_LAST_STEP;
+      vtx_step_reg <= vtx_step + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      vtx_set_reg  <= evq_set_reg[iss];
+      vtx_real_reg <= evq_claimed_reg[iss];
+      vtx_n_reg    <= evq_n_tracks_reg[iss];
+    end
+  end
+
+  // Lookup of the stored entry by sent-order index
+  reg [VTX_LANES-1:0] vtx_hit_reg;
+  reg [SET_W-1:0] vtx_rd_set_reg;
+  reg [ENTRY_W-1:0] vtx_entry_reg[0:VTX_LANES-1];
+  reg [NCAND_W-1:0] vtx_index_reg[0:VTX_LANES-1];
+  wire [NCAND_W-1:0] vtx_index[0:VTX_LANES-1];
+  integer vl;
+
+  assign vtx_index[0] = vtx_first;
+  assign vtx_index[1] = vtx_first | {{(NCAND_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vtx_hit_reg <= {VTX_LANES{1'b0}};
+    end else begin
+      for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
+        vtx_hit_reg[vl] <= vtx_look && vtx_real && vtx_index[vl] < vtx_n;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    vtx_rd_set_reg <= vtx_set;
+    for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
+      vtx_entry_reg[vl] <= map_reg[vtx_set][vtx_index[vl][TRACK_INDEX_W-1:0]];
+      vtx_index_reg[vl] <= vtx_index[vl];
+    end
+  end
+
+  // Field read and track word
+  wire [VTX_LANES*VT_W-1:0] vtx_word;
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < VTX_LANES; gv = gv + 1) begin : g_vtx_lane
+      wire [VFIELD_W-1:0] field = vtx_field_reg[vtx_rd_set_reg][vtx_entry_reg[gv]];
+      wire [TRK_Z0_W-1:0] z0 = field[0+:TRK_Z0_W];
+      wire [TRK_QPT_W-1:0] qpt = field[TRK_Z0_W+:TRK_QPT_W];
+      wire [MASK_FIELD_W-1:0] mask = field[TRK_Z0_W+TRK_QPT_W+:MASK_FIELD_W];
+      wire sat = field[VFIELD_W-1];
+      wire [TRK_QPT_W-1:0] qpt_abs = qpt[TRK_QPT_W-1] ? -qpt : qpt;
+      wire [VTX_LAYERS_W-1:0] layers;
+
+      mtf_track_sel_popcount #(
+          .WIDTH(MASK_FIELD_W)
+      ) u_layers (
+          .bits (mask),
+          .count(layers)
+      );
+
+      assign vtx_word[gv*VT_W+VT_Z0_LSB+:TRK_Z0_W] = z0;
+      assign vtx_word[gv*VT_W+VT_QPT_LSB+:TRK_QPT_W] = qpt_abs;
+      assign vtx_word[gv*VT_W+VT_LAYERS_LSB+:VTX_LAYERS_W] = layers;
+      assign vtx_word[gv*VT_W+VT_SAT_BIT] = sat;
+      assign vtx_word[gv*VT_W+VT_INDEX_LSB+:NCAND_W] = vtx_index_reg[gv];
+    end
+  endgenerate
+
+  // Outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_vtx_ev <= 1'b0;
+      m_vtx_trk_valid <= {VTX_LANES{1'b0}};
+      m_vtx_trk <= {(VTX_LANES * VT_W) {1'b0}};
+    end else begin
+      m_vtx_ev <= issue;
+      for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
+        m_vtx_trk_valid[vl] <= vtx_hit_reg[vl];
+        m_vtx_trk[vl*VT_W+:VT_W] <= vtx_hit_reg[vl] ? vtx_word[vl*VT_W+:VT_W] : {VT_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      m_vtx_ev_tag <= evq_tag_reg[iss];
+      m_vtx_ev_n_tracks <= evq_n_tracks_reg[iss];
+    end
+  end
 
   // A small configuration sends fewer tracks than the index can count
   generate
