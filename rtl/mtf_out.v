@@ -18,6 +18,12 @@ module mtf_out (
     s_sel_flags,
     s_sel_track_ovf,
     s_sel_sat,
+    s_vtx_valid,
+    s_vtx_tag,
+    s_vtx_found,
+    s_vtx_z0,
+    s_vtx_sum,
+    s_vtx_mask,
     trk_rd_index,
     trk_rd_data,
     trk_release,
@@ -29,7 +35,8 @@ module mtf_out (
     stat_trunc,
     stat_evt_drop,
     stat_abort,
-    stat_track_sent
+    stat_track_sent,
+    stat_vtx
 );
 
   `include "mtf_defs.vh"
@@ -48,6 +55,15 @@ module mtf_out (
   localparam integer DUE_DELAY = D_OUT_F - T_RECORD - 2;
   localparam [TIME_W-1:0] DUE_OFFSET = DUE_DELAY[TIME_W-1:0];
   localparam [REC_W:0] REC_FULL = RECORD_DEPTH[REC_W:0];
+  // Events between their record and their vertex, rounded up to a power of two
+  localparam integer VTXQ_W = $clog2((T_VTX_DONE - T_RECORD + EVENT_PERIOD - 1) / EVENT_PERIOD + 1);
+  localparam integer VTXQ_DEPTH = 1 << VTXQ_W;
+  // The wait starts at the due pop, two cycles before S + D_OUT, and the
+  // trailer is loaded one cycle before it is presented, so S + D_VTX is
+  // reached when it has counted D_VTX - D_OUT cycles.
+  localparam integer VTX_WAIT = D_VTX - D_OUT;
+  localparam integer WAIT_W = $clog2(VTX_WAIT + 1);
+  localparam [WAIT_W-1:0] WAIT_LOAD = VTX_WAIT[WAIT_W-1:0];
 
   // Frame states
   localparam [2:0] ST_RESUME = 3'd0;  // first cycle after reset
@@ -75,6 +91,13 @@ module mtf_out (
   input wire [EVF_W-1:0] s_sel_flags;
   input wire s_sel_track_ovf;
   input wire s_sel_sat;
+  // vertex records, one per released event at S_F + T_VTX_DONE
+  input wire s_vtx_valid;
+  input wire [TAG_W-1:0] s_vtx_tag;  // for assertions only
+  input wire s_vtx_found;
+  input wire [VTX_Z0_W-1:0] s_vtx_z0;
+  input wire [VTX_SUM_W-1:0] s_vtx_sum;
+  input wire [N_TRACK-1:0] s_vtx_mask;
   // track set of the oldest unreleased selection
   output wire [NCAND_W-1:0] trk_rd_index;
   input wire [RES_W-1:0] trk_rd_data;
@@ -90,6 +113,7 @@ module mtf_out (
   output reg stat_evt_drop;
   output reg stat_abort;
   output reg stat_track_sent;
+  output reg stat_vtx;
 
   // OUTPUT REGISTER
   reg o_valid_reg;
@@ -139,11 +163,18 @@ module mtf_out (
   reg [RECORD_DEPTH-1:0] rec_track_ovf_reg;
   reg [RECORD_DEPTH-1:0] rec_sat_reg;
   reg [RECORD_DEPTH-1:0] rec_dead_reg;  // a later event became due
+  reg [REC_W:0] rec_vtx_reg;  // next record to take a vertex
+  reg [RECORD_DEPTH-1:0] rec_vtx_done_reg;
+  reg [RECORD_DEPTH-1:0] rec_vtx_found_reg;
+  reg [VTX_Z0_W-1:0] rec_vtx_z0_reg[0:RECORD_DEPTH-1];
+  reg [VTX_SUM_W-1:0] rec_vtx_sum_reg[0:RECORD_DEPTH-1];
+  reg [N_TRACK-1:0] rec_vtx_mask_reg[0:RECORD_DEPTH-1];
 
   wire [REC_W-1:0] rd = rec_rd_reg[REC_W-1:0];
   wire [REC_W-1:0] wr = rec_wr_reg[REC_W-1:0];
   wire [REC_W-1:0] due = rec_due_reg[REC_W-1:0];
   wire [REC_W-1:0] sel = rec_sel_reg[REC_W-1:0];
+  wire [REC_W-1:0] vtx = rec_vtx_reg[REC_W-1:0];
   wire [REC_W:0] rec_count = rec_wr_reg - rec_rd_reg;
   wire [REC_W:0] due_count = rec_due_reg - rec_rd_reg;
   wire rec_full = rec_count == REC_FULL;
@@ -204,6 +235,57 @@ module mtf_out (
     end
   end
 
+  // VERTEX QUEUE
+  // Every arriving event, stored or not, gets its vertex in order. The stored
+  // flag steers the vertex into the next record or discards it, because tags
+  // repeat among the held records once an event has been dropped.
+  reg [VTXQ_W:0] vtxq_wr_reg;
+  reg [VTXQ_W:0] vtxq_rd_reg;
+  reg [VTXQ_DEPTH-1:0] vtxq_stored_reg;
+
+  wire [VTXQ_W-1:0] vtxq_head = vtxq_rd_reg[VTXQ_W-1:0];
+  wire vtxq_empty = vtxq_wr_reg == vtxq_rd_reg;
+  wire vtxq_full = (vtxq_wr_reg ^ vtxq_rd_reg) == {1'b1, {VTXQ_W{1'b0}}};
+  wire vtx_push = arrive && !vtxq_full;
+  wire vtx_take = s_vtx_valid && !vtxq_empty;
+  wire vtx_store = vtx_take && vtxq_stored_reg[vtxq_head];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vtxq_wr_reg <= {(VTXQ_W + 1) {1'b0}};
+      vtxq_rd_reg <= {(VTXQ_W + 1) {1'b0}};
+    end else begin
+      if (vtx_push) begin
+        vtxq_wr_reg <= vtxq_wr_reg + 1'b1;
+      end
+      if (vtx_take) begin
+        vtxq_rd_reg <= vtxq_rd_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vtx_push) begin
+      vtxq_stored_reg[vtxq_wr_reg[VTXQ_W-1:0]] <= !rec_full;
+    end
+  end
+
+  // The vertex tag is compared with the record's by the bound checker only
+  wire unused_vtx_tag = ^s_vtx_tag;
+
+  // Wait of the newest due event for its vertex time
+  reg [WAIT_W-1:0] vtx_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vtx_wait_reg <= {WAIT_W{1'b0}};
+    end else if (due_now) begin
+      vtx_wait_reg <= WAIT_LOAD;
+    end else if (vtx_wait_reg != {WAIT_W{1'b0}}) begin
+      vtx_wait_reg <= vtx_wait_reg - 1'b1;
+    end
+  end
+
   // SELECTION RESULTS
   wire sel_match = s_sel_valid && rec_sel_reg != rec_wr_reg && rec_tag_reg[sel] == s_sel_tag;
 
@@ -216,7 +298,11 @@ module mtf_out (
   // The abort trailer leaves the port free in the cycle it is accepted
   wire port_free = state_reg == ST_IDLE || state_reg == ST_ABORT && transfer;
   wire load_header = port_free && head_due && o_ready;
-  wire frame_end = state_reg == ST_TRACK && o_ready && (head_dead || sent_reg == frame_tracks_reg);
+  // A frame that is not cut waits for S + D_VTX. A dead head is past it,
+  // because a later event became due at least a slot after it.
+  wire vtx_time = vtx_wait_reg == {WAIT_W{1'b0}};
+  wire frame_end = state_reg == ST_TRACK && o_ready &&
+      (head_dead || sent_reg == frame_tracks_reg && vtx_time);
   wire pop = frame_end;
   wire skip_sel = load_header && rec_sel_reg == rec_rd_reg;
 
@@ -227,6 +313,7 @@ module mtf_out (
       rec_rd_reg  <= {(REC_W + 1) {1'b0}};
       rec_due_reg <= {(REC_W + 1) {1'b0}};
       rec_sel_reg <= {(REC_W + 1) {1'b0}};
+      rec_vtx_reg <= {(REC_W + 1) {1'b0}};
     end else begin
       if (store) begin
         rec_wr_reg <= rec_wr_reg + 1'b1;
@@ -239,6 +326,9 @@ module mtf_out (
       end
       if (sel_match || skip_sel) begin
         rec_sel_reg <= rec_sel_reg + 1'b1;
+      end
+      if (vtx_store) begin
+        rec_vtx_reg <= rec_vtx_reg + 1'b1;
       end
     end
   end
@@ -268,7 +358,15 @@ module mtf_out (
         rec_n_ovl_reg[k] <= s_rec_n_ovl;
         rec_sel_done_reg[k] <= 1'b0;
         rec_dead_reg[k] <= 1'b0;
+        rec_vtx_done_reg[k] <= 1'b0;
       end else begin
+        if (vtx_store && vtx == k[REC_W-1:0]) begin
+          rec_vtx_done_reg[k] <= 1'b1;
+          rec_vtx_found_reg[k] <= s_vtx_found;
+          rec_vtx_z0_reg[k] <= s_vtx_z0;
+          rec_vtx_sum_reg[k] <= s_vtx_sum;
+          rec_vtx_mask_reg[k] <= s_vtx_mask;
+        end
         if (sel_match && sel == k[REC_W-1:0]) begin
           rec_sel_done_reg[k] <= 1'b1;
           rec_n_tracks_reg[k] <= s_sel_n_tracks;
@@ -393,6 +491,7 @@ module mtf_out (
   wire [NCAND_W-1:0] head_tracks = rec_sel_done_reg[rd] ? rec_n_tracks_reg[rd] : {NCAND_W{1'b0}};
   wire [EVF_W-1:0] head_flags = rec_sel_done_reg[rd] ? rec_flags_reg[rd] : {EVF_W{1'b0}};
   wire [NCAND_W-1:0] cut = frame_tracks_reg - sent_reg;
+  wire head_vtx = rec_vtx_done_reg[rd];
 
   assign header_beat[OHDR_EVENT_LSB+:EVENT_ID_W] = rec_event_id_reg[rd];
   assign header_beat[OHDR_BUNCH_LSB+:BUNCH_ID_W] = rec_bunch_id_reg[rd];
@@ -419,11 +518,26 @@ module mtf_out (
   assign trailer_beat[OTRL_ABORT_BIT] = 1'b0;
   assign trailer_beat[OTRL_EVENT_LSB+:EVENT_ID_W] = rec_event_id_reg[rd];
   assign trailer_beat[OTRL_TAG_LSB+:TAG_W] = rec_tag_reg[rd];
-  assign trailer_beat[OUT_DATA_W-1:OTRL_TAG_LSB+TAG_W] = {
-    (OUT_DATA_W - OTRL_TAG_LSB - TAG_W) {1'b0}
+  assign trailer_beat[OTRL_VTX_VALID_BIT] = head_vtx && rec_vtx_found_reg[rd];
+  assign trailer_beat[OTRL_VTX_Z0_LSB+:VTX_Z0_W] = head_vtx ? rec_vtx_z0_reg[rd] : {VTX_Z0_W{1'b0}};
+  assign trailer_beat[OTRL_VTX_SUM_LSB+:VTX_SUM_W] = head_vtx ? rec_vtx_sum_reg[rd] :
+      {VTX_SUM_W{1'b0}};
+  assign trailer_beat[OTRL_VTX_MASK_LSB+:N_TRACK] = head_vtx ? rec_vtx_mask_reg[rd] :
+      {N_TRACK{1'b0}};
+  assign trailer_beat[OUT_DATA_W-1:OTRL_VTX_MASK_LSB+OTRL_VTX_MASK_W] = {
+    (OUT_DATA_W - OTRL_VTX_MASK_LSB - OTRL_VTX_MASK_W) {1'b0}
   };
 
   assign abort_beat = {{(OUT_DATA_W - 1) {1'b0}}, 1'b1} << OTRL_ABORT_BIT;
+
+  // Mask bits past the tracks of a small configuration
+  generate
+    if (N_TRACK < OTRL_VTX_MASK_W) begin : g_mask_pad
+      assign trailer_beat[OTRL_VTX_MASK_LSB+OTRL_VTX_MASK_W-1:OTRL_VTX_MASK_LSB+N_TRACK] = {
+        (OTRL_VTX_MASK_W - N_TRACK) {1'b0}
+      };
+    end
+  endgenerate
 
   // Lane status field past the lanes of a small configuration
   generate
@@ -514,11 +628,13 @@ module mtf_out (
       stat_evt_drop <= 1'b0;
       stat_abort <= 1'b0;
       stat_track_sent <= 1'b0;
+      stat_vtx <= 1'b0;
     end else begin
       stat_trunc <= transfer && o_user_reg == OBEAT_TRAILER && o_data_reg[OTRL_TRUNC_BIT];
       stat_evt_drop <= due_drop;
       stat_abort <= transfer && o_user_reg == OBEAT_TRAILER && o_data_reg[OTRL_ABORT_BIT];
       stat_track_sent <= transfer && o_user_reg == OBEAT_TRACK;
+      stat_vtx <= transfer && o_user_reg == OBEAT_TRAILER && o_data_reg[OTRL_VTX_VALID_BIT];
     end
   end
 
