@@ -445,7 +445,9 @@ module mtf_out (
       rec_sel_done_reg[rd] && token_live && !head_dead && fetch_reg < rec_n_tracks_reg[rd] &&
       {1'b0, pf_count_reg} + {2'b00, read_pending_reg} < PF_DEPTH[2:0];
   wire pf_push = read_pending_reg && !flush;
-  wire load_track = state_reg == ST_TRACK && o_ready && !frame_end && pf_count_reg != 2'd0;
+  // No track is taken while a complete frame waits for its vertex time
+  wire load_track = state_reg == ST_TRACK && o_ready && !frame_end &&
+      sent_reg != frame_tracks_reg && pf_count_reg != 2'd0;
   wire pf_pop = load_track;
 
   assign trk_rd_index = fetch_reg;

@@ -1,4 +1,4 @@
-// Unit testbench of mtf_track_sel: the fits of two events against the selection rules, or a fit that breaks the handoff rule.
+// Unit testbench of mtf_track_sel: the fits of two events against the selection rules and the vertex feed, or a fit that breaks the handoff rule.
 
 module tb_track_sel;
 
@@ -32,27 +32,37 @@ module tb_track_sel;
   logic [NCAND_W-1:0] trk_rd_index = '0;
   logic [RES_W-1:0] trk_rd_data;
   logic trk_release = 1'b0;
+  logic m_vtx_ev;
+  logic [TAG_W-1:0] m_vtx_ev_tag;
+  logic [NCAND_W-1:0] m_vtx_ev_n_tracks;
+  logic [1:0] m_vtx_trk_valid;
+  logic [2*VT_W-1:0] m_vtx_trk;
 
   mtf_track_sel dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_res_valid    (s_res_valid),
-      .s_res_data     (s_res_data),
-      .s_res_tag      (s_res_tag),
-      .s_kev_valid    (s_kev_valid),
-      .s_kev_tag      (s_kev_tag),
-      .s_kev_flags    (s_kev_flags),
-      .s_kev_nfit     (s_kev_nfit),
-      .cfg_chi2_cut   (CHI2_CUT_W'(CHI2_CUT)),
-      .m_sel_valid    (m_sel_valid),
-      .m_sel_tag      (m_sel_tag),
-      .m_sel_n_tracks (m_sel_n_tracks),
-      .m_sel_flags    (m_sel_flags),
-      .m_sel_track_ovf(m_sel_track_ovf),
-      .m_sel_sat      (m_sel_sat),
-      .trk_rd_index   (trk_rd_index),
-      .trk_rd_data    (trk_rd_data),
-      .trk_release    (trk_release)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_res_valid      (s_res_valid),
+      .s_res_data       (s_res_data),
+      .s_res_tag        (s_res_tag),
+      .s_kev_valid      (s_kev_valid),
+      .s_kev_tag        (s_kev_tag),
+      .s_kev_flags      (s_kev_flags),
+      .s_kev_nfit       (s_kev_nfit),
+      .cfg_chi2_cut     (CHI2_CUT_W'(CHI2_CUT)),
+      .m_sel_valid      (m_sel_valid),
+      .m_sel_tag        (m_sel_tag),
+      .m_sel_n_tracks   (m_sel_n_tracks),
+      .m_sel_flags      (m_sel_flags),
+      .m_sel_track_ovf  (m_sel_track_ovf),
+      .m_sel_sat        (m_sel_sat),
+      .trk_rd_index     (trk_rd_index),
+      .trk_rd_data      (trk_rd_data),
+      .trk_release      (trk_release),
+      .m_vtx_ev         (m_vtx_ev),
+      .m_vtx_ev_tag     (m_vtx_ev_tag),
+      .m_vtx_ev_n_tracks(m_vtx_ev_n_tracks),
+      .m_vtx_trk_valid  (m_vtx_trk_valid),
+      .m_vtx_trk        (m_vtx_trk)
   );
 
   always #5 clk = ~clk;
@@ -322,6 +332,50 @@ module tb_track_sel;
 
   always @(posedge clk) if (rst_n && m_sel_valid) results_seen++;
 
+  // VERTEX FEED
+  // Each marker against its event, and the tracks of the following cycles
+  // against the event's selected tracks, two a cycle in sent order.
+  int vtx_markers = 0;
+  int vtx_step = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_vtx_ev) begin
+      if (vtx_markers >= events.size()) error("vertex marker without an event");
+      else if (m_vtx_ev_tag !== events[vtx_markers].tag ||
+               m_vtx_ev_n_tracks !== NCAND_W'(events[vtx_markers].sent.size()))
+        error($sformatf("vertex marker %0d: tag %0d, %0d tracks, expected %0d, %0d", vtx_markers,
+                        m_vtx_ev_tag, m_vtx_ev_n_tracks, events[vtx_markers].tag,
+                        events[vtx_markers].sent.size()));
+      if (vtx_step >= 0) error("vertex marker during a feed");
+      vtx_step = 0;
+      vtx_markers++;
+    end else if (rst_n && vtx_step >= 0) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        automatic int index = 2 * vtx_step + lane;
+        automatic logic [VT_W-1:0] word = m_vtx_trk[lane*VT_W+:VT_W];
+        beat_t beat;
+        automatic logic [VT_W-1:0] expected = '0;
+        if (index < events[vtx_markers-1].sent.size()) begin
+          beat = events[vtx_markers-1].sent[index];
+          expected[VT_Z0_LSB+:TRK_Z0_W] = beat[TRK_Z0_LSB+:TRK_Z0_W];
+          expected[VT_QPT_LSB+:TRK_QPT_W] = TRK_QPT_W'(abs_qpt(beat));
+          expected[VT_LAYERS_LSB+:VTX_LAYERS_W] = VTX_LAYERS_W'($countones(
+              beat[TRK_MASK_LSB+:N_LAYER]
+          ));
+          expected[VT_SAT_BIT] = beat[TRK_SAT_BIT];
+          expected[VT_INDEX_LSB+:NCAND_W] = NCAND_W'(index);
+        end
+        if (m_vtx_trk_valid[lane] !== (index < events[vtx_markers-1].sent.size()) ||
+            word !== expected)
+          error($sformatf("vertex event %0d index %0d: valid %b word %h, expected %h",
+                          vtx_markers - 1, index, m_vtx_trk_valid[lane], word, expected));
+      end
+      vtx_step = vtx_step == N_TRACK / 2 - 1 ? -1 : vtx_step + 1;
+    end else if (rst_n && m_vtx_trk_valid != '0) begin
+      error("vertex track outside a feed");
+    end
+  end
+
   // Adds an event of N_TRACK + 3 fits that pass the cut and are owned but
   // for one on each side of the cut and of the owned range, so that exactly
   // N_TRACK are kept.
@@ -379,6 +433,8 @@ module tb_track_sel;
     repeat (EVENT_PERIOD) @(negedge clk);
     if (results_seen != events.size())
       error($sformatf("%0d results, expected %0d", results_seen, events.size()));
+    if (vtx_markers != events.size())
+      error($sformatf("%0d vertex markers, expected %0d", vtx_markers, events.size()));
     if (error_count == 0) $display("PASS track_sel");
     else $display("FAIL track_sel (%0d errors)", error_count);
   endtask
