@@ -34,7 +34,7 @@ opt_clean
 frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last n:*idle_in_reset
 order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches n:*abort_first n:*abort_fields n:*inv_* n:*inv_owed* %d
 due: select -set keep n:*header_after_due n:*inv_*
-timing: select -set keep n:*header_on_grid n:*header_on_time n:*abort_on_time n:*frame_no_gap n:*track_within_count n:*trailer_complete n:*inv_* n:*inv_mark_* %d n:*inv_owed* %d
+timing: select -set keep n:*header_on_grid n:*header_on_time n:*abort_on_time n:*frame_no_gap n:*trailer_on_time n:*trailer_not_early n:*track_within_count n:*trailer_complete n:*inv_* n:*inv_mark_* %d n:*inv_owed* %d
 delete t:$assert @keep %d
 # The due task rests on the invariants that the order task proves
 due: chformal -assert2assume n:*inv_* n:*inv_owed* %d
@@ -72,6 +72,12 @@ module contract_mtf_out_unit (
     s_sel_flags,
     s_sel_track_ovf,
     s_sel_sat,
+    s_vtx_valid,
+    s_vtx_tag,
+    s_vtx_found,
+    s_vtx_z0,
+    s_vtx_sum,
+    s_vtx_mask,
     trk_rd_data,
     m_axis_tready
 );
@@ -95,6 +101,12 @@ module contract_mtf_out_unit (
   input logic [EVF_W-1:0] s_sel_flags;
   input logic s_sel_track_ovf;
   input logic s_sel_sat;
+  input logic s_vtx_valid;
+  input logic [TAG_W-1:0] s_vtx_tag;
+  input logic s_vtx_found;
+  input logic [VTX_Z0_W-1:0] s_vtx_z0;
+  input logic [VTX_SUM_W-1:0] s_vtx_sum;
+  input logic [N_TRACK-1:0] s_vtx_mask;
   input logic [RES_W-1:0] trk_rd_data;
   input logic m_axis_tready;
 
@@ -108,6 +120,7 @@ module contract_mtf_out_unit (
   logic stat_evt_drop;
   logic stat_abort;
   logic stat_track_sent;
+  logic stat_vtx;
 
   // Both resets in the first cycle, free afterwards. The frame reset comes
   // only with the datapath reset, as in mtf_top.
@@ -157,6 +170,7 @@ module contract_mtf_out_unit (
       .resumed       (u_contract.resumed_reg),
       .ready         (u_contract.ready_reg),
       .owed          (u_contract.owed_reg),
+      .since_due     (u_contract.since_due_reg),
       .now           (u_dut.now_reg),
       .dueq_wr       (u_dut.dueq_wr_reg),
       .dueq_rd       (u_dut.dueq_rd_reg),
@@ -191,7 +205,8 @@ module contract_mtf_out_unit (
       .tokq_dead     (u_dut.tokq_dead_reg),
       .fetch         (u_dut.fetch_reg),
       .read_pending  (u_dut.read_pending_reg),
-      .pf_count      (u_dut.pf_count_reg)
+      .pf_count      (u_dut.pf_count_reg),
+      .vtx_wait      (u_dut.vtx_wait_reg)
   );
 `endif
 

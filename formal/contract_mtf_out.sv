@@ -13,6 +13,8 @@ module mtf_out_contract #(
     s_sel_valid,
     s_sel_tag,
     s_sel_n_tracks,
+    s_vtx_valid,
+    s_vtx_tag,
     m_axis_tdata,
     m_axis_tuser,
     m_axis_tlast,
@@ -25,8 +27,11 @@ module mtf_out_contract #(
   localparam integer AGE_W = 9;
   localparam integer SEL_DELAY = T_SEL_DONE - T_RECORD;  // record to its selection result
   localparam integer HEADER_DELAY = D_OUT_F - T_RECORD;  // record to its header, S + D_OUT
-  // records that can arrive within HEADER_DELAY cycles, the oldest in the last entry
-  localparam integer DEPTH = (HEADER_DELAY + EVENT_PERIOD - 1) / EVENT_PERIOD;
+  localparam integer VTX_DELAY = T_VTX_DONE - T_RECORD;  // record to its vertex
+  localparam integer VTX_AFTER = D_VTX - D_OUT;  // header cycle to the earliest trailer
+  localparam integer TRAILER_DELAY = HEADER_DELAY + VTX_AFTER;  // record to S + D_VTX
+  // records that can arrive within TRAILER_DELAY cycles, the oldest in the last entry
+  localparam integer DEPTH = (TRAILER_DELAY + EVENT_PERIOD - 1) / EVENT_PERIOD;
 
   input logic clk;
   input logic rst_n;
@@ -38,6 +43,8 @@ module mtf_out_contract #(
   input logic s_sel_valid;
   input logic [TAG_W-1:0] s_sel_tag;
   input logic [NCAND_W-1:0] s_sel_n_tracks;
+  input logic s_vtx_valid;
+  input logic [TAG_W-1:0] s_vtx_tag;
   input logic [OUT_DATA_W-1:0] m_axis_tdata;
   input logic [OUT_USER_W-1:0] m_axis_tuser;
   input logic m_axis_tlast;
@@ -109,7 +116,8 @@ module mtf_out_contract #(
   logic abort_clear;
 
   assign abort_clear = trailer_sent == '0 && m_axis_tdata[OTRL_NCUT_LSB+:NCAND_W] == '0 &&
-      m_axis_tdata[OTRL_EVENT_LSB+:EVENT_ID_W] == '0 && trailer_tag == '0;
+      m_axis_tdata[OTRL_EVENT_LSB+:EVENT_ID_W] == '0 && trailer_tag == '0 &&
+      m_axis_tdata[OTRL_VTX_MASK_LSB+OTRL_VTX_MASK_W-1:OTRL_VTX_VALID_BIT] == '0;
 
   // FRAME AT THE RECEIVER
   // The receiver keeps its open frame through a reset of one domain alone,
@@ -158,7 +166,8 @@ module mtf_out_contract #(
   logic record_order_ok;
   logic select_on_time_ok;
   logic select_fields_ok;
-  logic reset_order_ok;
+  logic vertex_on_time_ok;
+  logic vertex_tag_ok;
 
   assign record_spacing_ok = !(s_rec_valid && seen_reg[0] && age_reg[0] < AGE_W'(EVENT_PERIOD));
   assign record_order_ok = !s_rec_valid ||
@@ -167,10 +176,16 @@ module mtf_out_contract #(
   always_comb begin
     select_on_time_ok = !s_sel_valid;
     select_fields_ok = 1'b1;
+    vertex_on_time_ok = !s_vtx_valid;
+    vertex_tag_ok = 1'b1;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (seen_reg[entry] && age_reg[entry] == AGE_W'(SEL_DELAY)) begin
         select_on_time_ok = s_sel_valid;
         select_fields_ok = s_sel_tag == tag_reg[entry] && s_sel_n_tracks <= NCAND_W'(N_TRACK);
+      end
+      if (seen_reg[entry] && age_reg[entry] == AGE_W'(VTX_DELAY)) begin
+        vertex_on_time_ok = s_vtx_valid;
+        vertex_tag_ok = s_vtx_tag == tag_reg[entry];
       end
     end
   end
@@ -215,6 +230,24 @@ module mtf_out_contract #(
   assign owed_sent = OWED_W'(header_dropped) + 1'b1;
   assign header_not_early = header_dropped == '1 || owed_now >= owed_sent;
 
+  // VERTEX TIME
+  // Cycles since the newest event reached its header cycle, held at
+  // VTX_AFTER. With tready high the open frame is that event's, and its
+  // trailer waits for S + D_VTX.
+  localparam integer SINCE_W = $clog2(VTX_AFTER + 1);
+
+  logic [SINCE_W-1:0] since_due_reg;
+  logic [SINCE_W-1:0] since_due;
+  logic vertex_time;
+
+  assign since_due = header_due ? '0 : since_due_reg;
+  assign vertex_time = since_due == SINCE_W'(VTX_AFTER);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_due_reg <= SINCE_W'(VTX_AFTER);
+    else if (since_due != SINCE_W'(VTX_AFTER)) since_due_reg <= since_due + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_reg <= '0;
@@ -230,11 +263,15 @@ module mtf_out_contract #(
     rec_order : assume property (@(posedge clk) disable iff (!rst_n) record_order_ok);
     sel_on_time : assume property (@(posedge clk) disable iff (!rst_n) select_on_time_ok);
     sel_fields : assume property (@(posedge clk) disable iff (!rst_n) select_fields_ok);
+    vtx_on_time : assume property (@(posedge clk) disable iff (!rst_n) vertex_on_time_ok);
+    vtx_tag : assume property (@(posedge clk) disable iff (!rst_n) vertex_tag_ok);
   end else begin : g_top
     rec_spacing : assert property (@(posedge clk) disable iff (!rst_n) record_spacing_ok);
     rec_order : assert property (@(posedge clk) disable iff (!rst_n) record_order_ok);
     sel_on_time : assert property (@(posedge clk) disable iff (!rst_n) select_on_time_ok);
     sel_fields : assert property (@(posedge clk) disable iff (!rst_n) select_fields_ok);
+    vtx_on_time : assert property (@(posedge clk) disable iff (!rst_n) vertex_on_time_ok);
+    vtx_tag : assert property (@(posedge clk) disable iff (!rst_n) vertex_tag_ok);
   end
 
   // The output properties are listed once and turned into assertions or
@@ -264,8 +301,14 @@ module mtf_out_contract #(
   // after reset, one cycle late for the frame
   `MTF_OUT_GUARANTEE(abort_on_time,
                      !(ready_reg && frame_open_reg && after_reset_reg && resumed_reg) || abort_out)
+  // A frame pauses only after its last track, until S + D_VTX
   `MTF_OUT_GUARANTEE(frame_no_gap,
-                     !(ready_reg && frame_open_reg && !after_reset_reg) || track_out || trailer_out)
+                     !(ready_reg && frame_open_reg && !after_reset_reg) || track_out || trailer_out ||
+                     (beats_reg == frame_tracks_reg && !vertex_time))
+  `MTF_OUT_GUARANTEE(trailer_on_time,
+                     !(ready_reg && frame_open_reg && !after_reset_reg &&
+                       beats_reg == frame_tracks_reg && vertex_time) || trailer_out)
+  `MTF_OUT_GUARANTEE(trailer_not_early, !(ready_reg && trailer_out && !abort_out) || vertex_time)
   `MTF_OUT_GUARANTEE(track_within_count,
                      !(ready_reg && track_out) || beats_reg < frame_tracks_reg)
   `MTF_OUT_GUARANTEE(trailer_complete,

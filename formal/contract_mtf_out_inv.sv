@@ -19,6 +19,7 @@ module mtf_out_contract_inv #(
     resumed,
     ready,
     owed,
+    since_due,
     now,
     dueq_wr,
     dueq_rd,
@@ -53,15 +54,22 @@ module mtf_out_contract_inv #(
     tokq_dead,
     fetch,
     read_pending,
-    pf_count
+    pf_count,
+    vtx_wait
 );
 
   `include "mtf_defs.vh"
 
   localparam integer AGE_W = 9;
-  localparam integer DEPTH = (D_OUT_F - T_RECORD + EVENT_PERIOD - 1) / EVENT_PERIOD;
+  localparam integer TRAILER_DELAY = D_VTX - L_IN - T_RECORD;  // record to S + D_VTX
+  localparam integer DEPTH = (TRAILER_DELAY + EVENT_PERIOD - 1) / EVENT_PERIOD;
+  // events between their record and their due, as in mtf_out
+  localparam integer DUEQ_DEPTH = (D_OUT_F - T_RECORD + EVENT_PERIOD - 1) / EVENT_PERIOD;
   localparam integer REC_W = $clog2(RECORD_DEPTH);
-  localparam integer DUEQ_W = $clog2(DEPTH + 1);
+  localparam integer DUEQ_W = $clog2(DUEQ_DEPTH + 1);
+  localparam integer VTX_WAIT = D_VTX - D_OUT;
+  localparam integer WAIT_W = $clog2(VTX_WAIT + 1);
+  localparam integer SINCE_W = WAIT_W;
   localparam integer TOKQ_W = 2;
   localparam integer TIME_W = 9;
   localparam integer OWED_W = REC_W + CNT8_W + 1;
@@ -73,6 +81,7 @@ module mtf_out_contract_inv #(
   localparam integer DUE_AGE = D_OUT_F - T_RECORD - 2;  // due queue pop
   localparam integer LOAD_AGE = DUE_AGE + 1;  // header into the output register
   localparam integer HEADER_AGE = DUE_AGE + 2;  // header on the port
+  localparam integer TRAILER_AGE = HEADER_AGE + VTX_WAIT;  // earliest trailer on the port
 
   localparam [2:0] ST_RESUME = 3'd0;
   localparam [2:0] ST_IDLE = 3'd1;
@@ -96,6 +105,7 @@ module mtf_out_contract_inv #(
   input logic resumed;
   input logic ready;
   input logic [OWED_W-1:0] owed;
+  input logic [SINCE_W-1:0] since_due;
   // due queue
   input logic [TIME_W-1:0] now;
   input logic [DUEQ_W:0] dueq_wr;
@@ -135,6 +145,8 @@ module mtf_out_contract_inv #(
   input logic [NCAND_W-1:0] fetch;
   input logic read_pending;
   input logic [1:0] pf_count;
+  // vertex wait
+  input logic [WAIT_W-1:0] vtx_wait;
 
   // QUEUE POSITIONS
   // Entry e of the contract history has its due queue slot while its age is
@@ -194,9 +206,51 @@ module mtf_out_contract_inv #(
 
   always_comb begin
     if (rst_n) begin
-      inv_queue_size : assert (queued <= (DUEQ_W + 1)'(DEPTH));
+      inv_queue_size : assert (queued <= (DUEQ_W + 1)'(DUEQ_DEPTH));
       inv_records : assert (records <= (REC_W + 1)'(RECORD_DEPTH) && due_records <= records);
       inv_waiting : assert (waiting == stored_newer[DEPTH]);
+    end
+  end
+
+  // VERTEX WAIT
+  // The wait counts from the due of the newest event out of the due queue,
+  // which is the history entry just past the queued ones.
+  logic newest_seen;
+  logic [AGE_W-1:0] newest_age;
+
+  always_comb begin
+    newest_seen = 1'b0;
+    newest_age  = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (queued == (DUEQ_W + 1)'(entry)) begin
+        newest_seen = seen[entry];
+        newest_age  = age[entry];
+      end
+    end
+  end
+
+  // The contract's count runs from the header cycle of the newest event past it
+  logic header_seen;
+  logic [AGE_W-1:0] header_age;
+
+  always_comb begin
+    header_seen = 1'b0;
+    header_age  = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (seen[entry] && age[entry] > AGE_W'(HEADER_AGE)) begin
+        header_seen = 1'b1;
+        header_age  = age[entry];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      inv_since_due : assert (since_due == (header_seen && header_age <= AGE_W'(TRAILER_AGE) ?
+                                            SINCE_W'(header_age - AGE_W'(HEADER_AGE)) :
+                                            SINCE_W'(VTX_WAIT)));
+      inv_vtx_wait : assert (vtx_wait == (newest_seen && newest_age <= AGE_W'(DUE_AGE + VTX_WAIT) ?
+                                          WAIT_W'(AGE_W'(DUE_AGE + VTX_WAIT + 1) - newest_age) : '0));
     end
   end
 
@@ -359,6 +413,7 @@ module mtf_out_contract_inv #(
 
   assign abort_ok = out_valid && out_user == OBEAT_TRAILER && out_data[OTRL_ABORT_BIT] &&
       out_data[OTRL_NSENT_LSB+:NCAND_W] == '0 && out_data[OTRL_NCUT_LSB+:NCAND_W] == '0 &&
+      out_data[OTRL_VTX_MASK_LSB+OTRL_VTX_MASK_W-1:OTRL_VTX_VALID_BIT] == '0 &&
       out_data[OTRL_EVENT_LSB+:EVENT_ID_W] == '0 && out_trailer_tag == '0 && frame_open;
   assign frame_ok = !frame_open ||
       (after_reset ? state == ST_RESUME || state == ST_ABORT : !first_header);
@@ -436,11 +491,25 @@ module mtf_out_contract_inv #(
     assign active = due_records != '0 || head_age > AGE_W'(SEL_AGE);
 
     // the due record against its history entry and the frame step
-    assign head_ok = due_seen && due_age >= AGE_W'(LOAD_AGE) &&
-        due_age <= AGE_W'(HEADER_AGE) + AGE_W'(tracks) && rec_tag[head] == due_tag &&
-        rec_event_id[head] == due_event_id && rec_bunch_id[head] == due_bunch_id &&
-        rec_dropped[head] == '0 && !rec_dead[head] && rec_sel_done[head] &&
+    // After its last track a frame waits for its vertex time, so its last
+    // step before the trailer is the later of the two.
+    logic [AGE_W-1:0] last_track_age;
+    logic [AGE_W-1:0] last_step_age;
+    logic [AGE_W-1:0] trailer_age;
+
+    assign last_track_age = AGE_W'(HEADER_AGE) + AGE_W'(tracks);
+    assign last_step_age = last_track_age > AGE_W'(TRAILER_AGE - 1) ? last_track_age :
+        AGE_W'(TRAILER_AGE - 1);
+    assign trailer_age = AGE_W'(HEADER_AGE + 1) + AGE_W'(out_trailer_sent) > AGE_W'(TRAILER_AGE) ?
+        AGE_W'(HEADER_AGE + 1) + AGE_W'(out_trailer_sent) : AGE_W'(TRAILER_AGE);
+
+    assign head_ok = due_seen && due_age >= AGE_W'(LOAD_AGE) && due_age <= last_step_age &&
+        rec_tag[head] == due_tag && rec_event_id[head] == due_event_id &&
+        rec_bunch_id[head] == due_bunch_id && rec_dropped[head] == '0 && !rec_dead[head] &&
+        rec_sel_done[head] &&
         (due_age == AGE_W'(LOAD_AGE) ? state == ST_IDLE && !out_valid :
+         due_age > last_track_age ? state == ST_TRACK && !out_valid && out_tracks == tracks &&
+         sent == tracks :
          state == ST_TRACK && out_valid && out_tracks == tracks &&
          AGE_W'(sent) == due_age - AGE_W'(HEADER_AGE) &&
          out_user == (due_age == AGE_W'(HEADER_AGE) ? OBEAT_HEADER : OBEAT_TRACK) &&
@@ -448,8 +517,7 @@ module mtf_out_contract_inv #(
           (out_data[OHDR_EVENT_LSB+:EVENT_ID_W] == due_event_id &&
            out_data[OHDR_BUNCH_LSB+:BUNCH_ID_W] == due_bunch_id)));
     assign sent_ok = !(due_seen && due_age <= AGE_W'(HEADER_AGE)) &&
-        (!out_valid || (due_seen && due_age == AGE_W'(HEADER_AGE + 1) + AGE_W'(out_trailer_sent) &&
-                        out_trailer_sent == frame_tracks));
+        (!out_valid || (due_seen && due_age == trailer_age && out_trailer_sent == frame_tracks));
 
     // prefetch by frame step
     always_comb begin

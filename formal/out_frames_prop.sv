@@ -18,6 +18,10 @@ module out_frames_prop #(
     sel_track_ovf,
     sel_sat,
     trk_rd_data,
+    vtx_found,
+    vtx_z0,
+    vtx_sum,
+    vtx_mask,
     m_axis_tready,
     pick
 );
@@ -27,6 +31,8 @@ module out_frames_prop #(
   localparam integer AGE_W = 9;
   localparam integer SEL_DELAY = T_SEL_DONE - T_RECORD;  // record to the selection result
   localparam integer HEADER_DELAY = D_OUT_F - T_RECORD;  // record to the header, S + D_OUT
+  localparam integer VTX_DELAY = T_VTX_DONE - T_RECORD;  // record to the vertex
+  localparam integer TRAILER_DELAY = HEADER_DELAY + D_VTX - D_OUT;  // record to S + D_VTX
   localparam integer SELQ_W = 3;
   localparam integer SELQ_DEPTH = 1 << SELQ_W;
 
@@ -45,6 +51,10 @@ module out_frames_prop #(
   input logic sel_track_ovf;
   input logic sel_sat;
   input logic [RES_W-1:0] trk_rd_data;
+  input logic vtx_found;  // free vertex fields
+  input logic [VTX_Z0_W-1:0] vtx_z0;
+  input logic [VTX_SUM_W-1:0] vtx_sum;
+  input logic [N_TRACK-1:0] vtx_mask;
   input logic m_axis_tready;
   input logic pick;  // selects the tracked event
 
@@ -54,7 +64,8 @@ module out_frames_prop #(
   // S_F + T_RECORD, at least a slot apart, with tags counted from 0.
   // mtf_ht to mtf_track_sel are replaced by their marker schedule: the
   // selection result of an event arrives at S_F + T_SEL_DONE with its tag,
-  // and its track count, flags and track beats are free.
+  // and its track count, flags and track beats are free. mtf_z0_hist is
+  // replaced by its vertex record at S_F + T_VTX_DONE, with free fields.
   logic [AGE_W-1:0] now_reg;
   logic [SELQ_W:0] selq_wr_reg;
   logic [SELQ_W:0] selq_rd_reg;
@@ -62,6 +73,14 @@ module out_frames_prop #(
   logic [SELQ_DEPTH-1:0][TAG_W-1:0] selq_tag_reg;
   logic sel_valid;
   logic [TAG_W-1:0] sel_tag;
+  logic [SELQ_W:0] vtxq_rd_reg;
+  logic [SELQ_DEPTH-1:0][AGE_W-1:0] vtxq_due_reg;
+  logic vtx_valid;
+  logic [TAG_W-1:0] vtx_tag;
+
+  assign vtx_valid = selq_wr_reg != vtxq_rd_reg &&
+      vtxq_due_reg[vtxq_rd_reg[SELQ_W-1:0]] == now_reg;
+  assign vtx_tag = selq_tag_reg[vtxq_rd_reg[SELQ_W-1:0]];
 
   assign sel_valid = selq_wr_reg != selq_rd_reg && selq_due_reg[selq_rd_reg[SELQ_W-1:0]] == now_reg;
   assign sel_tag = selq_tag_reg[selq_rd_reg[SELQ_W-1:0]];
@@ -71,14 +90,17 @@ module out_frames_prop #(
       now_reg <= '0;
       selq_wr_reg <= '0;
       selq_rd_reg <= '0;
+      vtxq_rd_reg <= '0;
     end else begin
       now_reg <= now_reg + 1'b1;
       if (s_rec_valid) begin
         selq_due_reg[selq_wr_reg[SELQ_W-1:0]] <= now_reg + AGE_W'(SEL_DELAY);
         selq_tag_reg[selq_wr_reg[SELQ_W-1:0]] <= s_rec_tag;
+        vtxq_due_reg[selq_wr_reg[SELQ_W-1:0]] <= now_reg + AGE_W'(VTX_DELAY);
         selq_wr_reg <= selq_wr_reg + 1'b1;
       end
       if (sel_valid) selq_rd_reg <= selq_rd_reg + 1'b1;
+      if (vtx_valid) vtxq_rd_reg <= vtxq_rd_reg + 1'b1;
     end
   end
 
@@ -93,6 +115,7 @@ module out_frames_prop #(
   logic stat_evt_drop;
   logic stat_abort;
   logic stat_track_sent;
+  logic stat_vtx;
 
   mtf_out u_out (
       .clk            (clk),
@@ -112,6 +135,12 @@ module out_frames_prop #(
       .s_sel_flags    (sel_flags),
       .s_sel_track_ovf(sel_track_ovf),
       .s_sel_sat      (sel_sat),
+      .s_vtx_valid    (vtx_valid),
+      .s_vtx_tag      (vtx_tag),
+      .s_vtx_found    (vtx_found),
+      .s_vtx_z0       (vtx_z0),
+      .s_vtx_sum      (vtx_sum),
+      .s_vtx_mask     (vtx_mask),
       .trk_rd_index   (trk_rd_index),
       .trk_rd_data    (trk_rd_data),
       .trk_release    (trk_release),
@@ -123,7 +152,8 @@ module out_frames_prop #(
       .stat_trunc     (stat_trunc),
       .stat_evt_drop  (stat_evt_drop),
       .stat_abort     (stat_abort),
-      .stat_track_sent(stat_track_sent)
+      .stat_track_sent(stat_track_sent),
+      .stat_vtx       (stat_vtx)
   );
 
   // RESET
@@ -233,13 +263,19 @@ module out_frames_prop #(
   // TRACKED EVENT
   // With tready high since reset, the tracked event's header is on the port
   // in cycle S + D_OUT and not before, its tracks follow on consecutive cycles
-  // and its trailer after them.
+  // and its trailer after them, but not before S + D_VTX, with its vertex.
   logic ready_reg;
   logic track_reg;
   logic tracked_reg;
   logic [AGE_W-1:0] age_reg;
   logic [TAG_W-1:0] tag_reg;
   logic [NCAND_W-1:0] tracks_reg;
+  logic vtx_found_reg;
+  logic [VTX_Z0_W-1:0] vtx_z0_reg;
+  logic [VTX_SUM_W-1:0] vtx_sum_reg;
+  logic [N_TRACK-1:0] vtx_mask_reg;
+  logic [AGE_W-1:0] trailer_age;
+  logic own_vertex;
   logic take;
   logic own_header;
 
@@ -263,8 +299,21 @@ module out_frames_prop #(
         age_reg <= age_reg + 1'b1;
       end
       if (track_reg && sel_valid && sel_tag == tag_reg) tracks_reg <= sel_n_tracks;
+      if (track_reg && vtx_valid && vtx_tag == tag_reg) begin
+        vtx_found_reg <= vtx_found;
+        vtx_z0_reg <= vtx_z0;
+        vtx_sum_reg <= vtx_sum;
+        vtx_mask_reg <= vtx_mask;
+      end
     end
   end
+
+  assign trailer_age = AGE_W'(HEADER_DELAY + 1) + AGE_W'(tracks_reg) > AGE_W'(TRAILER_DELAY) ?
+      AGE_W'(HEADER_DELAY + 1) + AGE_W'(tracks_reg) : AGE_W'(TRAILER_DELAY);
+  assign own_vertex = m_axis_tdata[OTRL_VTX_VALID_BIT] == vtx_found_reg &&
+      m_axis_tdata[OTRL_VTX_Z0_LSB+:VTX_Z0_W] == vtx_z0_reg &&
+      m_axis_tdata[OTRL_VTX_SUM_LSB+:VTX_SUM_W] == vtx_sum_reg &&
+      m_axis_tdata[OTRL_VTX_MASK_LSB+:N_TRACK] == vtx_mask_reg;
 
   header_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -276,9 +325,13 @@ module out_frames_prop #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(track_reg && ready_reg && age_reg > AGE_W'(HEADER_DELAY) &&
         age_reg <= AGE_W'(HEADER_DELAY) + AGE_W'(tracks_reg)) || track_out);
+  trailer_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(track_reg && ready_reg && age_reg > AGE_W'(HEADER_DELAY) + AGE_W'(tracks_reg) &&
+        age_reg < trailer_age) || !m_axis_tvalid);
   trailer_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_reg && ready_reg && age_reg == AGE_W'(HEADER_DELAY + 1) + AGE_W'(tracks_reg)) ||
-      (trailer_out && beat_trailer_tag == tag_reg));
+      !(track_reg && ready_reg && age_reg == trailer_age) ||
+      (trailer_out && beat_trailer_tag == tag_reg && own_vertex));
 
 endmodule
