@@ -32,6 +32,11 @@ module mtf_regs (
     cfg_var_z,
     cfg_inv_dr,
     cfg_ms,
+    cfg_vtx_bin_shift,
+    cfg_vtx_min_layers,
+    cfg_vtx_win,
+    cfg_vtx_min_sum,
+    cfg_vtx_weight,
     geo_req,
     geo_we,
     geo_addr,
@@ -54,21 +59,26 @@ module mtf_regs (
     stat_trunc,
     stat_evt_drop,
     stat_abort,
-    stat_track_sent
+    stat_track_sent,
+    stat_vtx
 );
 
   `include "mtf_defs.vh"
 
   localparam integer CNT_W = 32;
-  localparam integer N_EVENT_CNT = 9;
+  localparam integer N_EVENT_CNT = 10;
   localparam integer N_CNT = N_EVENT_CNT + N_LANE;
   localparam integer OWNER_W = N_GEO_BANK * 4;
   localparam integer MS_INDEX_W = $clog2(N_MS);
+  localparam integer MS_COL_BITS = $clog2(MS_COL_STRIDE);
+  localparam integer MS_LAYER_BITS = 9 - MS_COL_BITS;  // layer field up to paddr[11]
+  localparam integer MS_RZ_W = 16;  // r-z entry in every build
   localparam integer PAIR_W = (N_PAIR > 1) ? $clog2(N_PAIR) : 1;
   localparam integer CNT_INDEX_W = $clog2(N_CNT);
   localparam [2:0] LAYER_LIMIT = N_LAYER[2:0];
   localparam [5:0] PAIR_LIMIT = N_PAIR[5:0];
-  localparam [5:0] COL_LIMIT = N_COL[5:0];
+  localparam [MS_LAYER_BITS-1:0] MS_LAYER_LIMIT = N_LAYER[MS_LAYER_BITS-1:0];
+  localparam [MS_COL_BITS:0] MS_COL_LIMIT = N_COL[MS_COL_BITS:0];
   localparam [GEO_ADDR_W:0] GEO_LIMIT = N_GEO[GEO_ADDR_W:0];
   localparam [5:0] EVENT_CNT_LIMIT = N_EVENT_CNT[5:0];
   localparam [5:0] LANE_CNT_LIMIT = N_LANE[5:0];
@@ -94,7 +104,12 @@ module mtf_regs (
   localparam [APB_ADDR_W-1:0] A_LANE_ERR_CNT = 15'h080;  // 0x080 + 4 i
   localparam [APB_ADDR_W-1:0] A_LAYER = 15'h100;  // 0x100 + 32 l + 4 f
   localparam [APB_ADDR_W-1:0] A_INV_DR = 15'h200;  // 0x200 + 4 p
-  localparam [APB_ADDR_W-1:0] A_MS = 15'h1000;  // 0x1000 + 8 (32 l + c) + 4 v
+  localparam [APB_ADDR_W-1:0] A_VTX_BIN_SHIFT = 15'h300;
+  localparam [APB_ADDR_W-1:0] A_VTX_MIN_LAYERS = 15'h304;
+  localparam [APB_ADDR_W-1:0] A_VTX_WIN = 15'h308;
+  localparam [APB_ADDR_W-1:0] A_VTX_MIN_SUM = 15'h30C;
+  localparam [APB_ADDR_W-1:0] A_VTX_WEIGHT = 15'h340;  // 0x340 + 4 j
+  localparam [APB_ADDR_W-1:0] A_MS = 15'h1000;  // 0x1000 + 8 (MS_COL_STRIDE l + c) + 4 v
   localparam [APB_ADDR_W-1:0] A_GEO = 15'h4000;  // 0x4000 + 16 e + 4 w
 
   // Per-layer fields
@@ -105,7 +120,11 @@ module mtf_regs (
   localparam [2:0] F_VAR_Z = 3'd4;
 
   // Reset values and legal ranges
+`ifdef MTF_WIDE
+  localparam [31:0] ID_VALUE = 32'h4D54_4657;
+`else
   localparam [31:0] ID_VALUE = 32'h4D54_4631;
+`endif
   localparam integer HT_THRESH_DEFAULT = (N_LAYER < 5) ? N_LAYER : 5;
   localparam integer MIN_LAYERS_DEFAULT = (N_LAYER < 4) ? N_LAYER : 4;
   localparam [2:0] HT_THRESH_RESET = HT_THRESH_DEFAULT[2:0];
@@ -119,6 +138,31 @@ module mtf_regs (
   localparam [2:0] HT_THRESH_MAX = N_LAYER[2:0];
   localparam [2:0] MIN_LAYERS_MIN = 3'd2;
   localparam [2:0] MIN_LAYERS_MAX = N_LAYER[2:0];
+  localparam [VTX_SHIFT_W-1:0] VTX_SHIFT_RESET = 4'd6;
+  localparam [VTX_SHIFT_W-1:0] VTX_SHIFT_LOW = VTX_SHIFT_MIN[VTX_SHIFT_W-1:0];
+  localparam [VTX_SHIFT_W-1:0] VTX_SHIFT_HIGH = VTX_SHIFT_MAX[VTX_SHIFT_W-1:0];
+  localparam [VTX_LAYERS_W-1:0] VTX_LAYERS_RESET = MIN_LAYERS_DEFAULT[VTX_LAYERS_W-1:0];
+  localparam [VTX_LAYERS_W-1:0] VTX_LAYERS_LOW = MIN_LAYERS_MIN;
+  localparam [VTX_LAYERS_W-1:0] VTX_LAYERS_HIGH = N_LAYER[VTX_LAYERS_W-1:0];
+  localparam [VTX_WIN_W-1:0] VTX_WIN_RESET = 16'd96;
+  localparam [VTX_SUM_W-1:0] VTX_MIN_SUM_RESET = 13'd1;
+  localparam [VTX_SUM_W-1:0] VTX_SUM_HIGH = VTX_SUM_MAX[VTX_SUM_W-1:0];
+
+  // Vertex weights round(192 / (2 i + 1)) up to 100, entry 4 j + n in byte n of word j
+  localparam [VTX_N_WEIGHT*VTX_WEIGHT_W-1:0] VTX_WEIGHT_RESET = {
+    32'h0303_0303,  // entries 31 to 28: 3 3 3 3
+    32'h0304_0404,  // 4 4 4 3
+    32'h0404_0405,  // 4 4 4 5
+    32'h0505_0506,  // 5 5 5 6
+    32'h0607_0708,  // 6 7 7 8
+    32'h0809_0A0B,  // 8 9 10 11
+    32'h0D0F_1115,  // 13 15 17 21
+    32'h1B26_4064  // entries 3 to 0: 27 38 64 100
+  };
+
+  // Bits of an MS word above the r-z entry, none in the default build
+  localparam [31:0] MS_RZ_CLEAR = ((32'd1 << MS_ENTRY_W) - 32'd1) ^ ((32'd1 << MS_RZ_W) - 32'd1);
+  localparam [MS_ENTRY_W-1:0] MS_RZ_KEEP = ~MS_RZ_CLEAR[MS_ENTRY_W-1:0];
 
   // STATUS and IRQ_EN bits in use
   localparam [31:0] STATUS_MASK = {7'd0, 9'h1FF, {(16 - N_LANE) {1'b0}}, {N_LANE{1'b1}}};
@@ -162,6 +206,11 @@ module mtf_regs (
   output wire [N_LAYER*VAR_W-1:0] cfg_var_z;
   output wire [N_PAIR*INV_DR_W-1:0] cfg_inv_dr;
   output wire [N_MS*MS_ENTRY_W-1:0] cfg_ms;
+  output reg [VTX_SHIFT_W-1:0] cfg_vtx_bin_shift;
+  output reg [VTX_LAYERS_W-1:0] cfg_vtx_min_layers;
+  output reg [VTX_WIN_W-1:0] cfg_vtx_win;
+  output reg [VTX_SUM_W-1:0] cfg_vtx_min_sum;
+  output wire [VTX_N_WEIGHT*VTX_WEIGHT_W-1:0] cfg_vtx_weight;
   // geometry table port
   output wire geo_req;
   output reg geo_we;
@@ -187,6 +236,7 @@ module mtf_regs (
   input wire stat_evt_drop;
   input wire stat_abort;
   input wire stat_track_sent;
+  input wire stat_vtx;
 
   wire unused_pprot = ^pprot;
 
@@ -195,6 +245,7 @@ module mtf_regs (
   wire in_base = paddr[APB_ADDR_W-1:8] == 7'h00;
   wire in_layer = paddr[APB_ADDR_W-1:8] == A_LAYER[APB_ADDR_W-1:8];
   wire in_inv_dr = paddr[APB_ADDR_W-1:8] == A_INV_DR[APB_ADDR_W-1:8];
+  wire in_vtx = paddr[APB_ADDR_W-1:8] == A_VTX_BIN_SHIFT[APB_ADDR_W-1:8];
   wire in_ms = paddr[APB_ADDR_W-1:12] == A_MS[APB_ADDR_W-1:12];
   wire in_geo = paddr[APB_ADDR_W-1] == A_GEO[APB_ADDR_W-1];
   wire [7:0] base_offset = paddr[7:0];
@@ -202,9 +253,9 @@ module mtf_regs (
   wire [2:0] layer = paddr[7:5];
   wire [2:0] layer_field = paddr[4:2];
   wire [5:0] pair = paddr[7:2];
-  wire [2:0] ms_layer = paddr[10:8];
-  wire [4:0] ms_col = paddr[7:3];
-  wire [COL_W+3:0] ms_flat = {ms_layer, ms_col[COL_W-1:0], paddr[2]};
+  wire [MS_LAYER_BITS-1:0] ms_layer = paddr[11:MS_COL_BITS+3];
+  wire [MS_COL_BITS-1:0] ms_col = paddr[MS_COL_BITS+2:3];
+  wire [COL_W+3:0] ms_flat = {ms_layer[2:0], ms_col[COL_W-1:0], paddr[2]};
   wire [MS_INDEX_W-1:0] ms_index = ms_flat[MS_INDEX_W-1:0];
 
   // With fewer than four layers the top layer bits stay outside the index
@@ -218,7 +269,7 @@ module mtf_regs (
 
   wire layer_ok = in_layer && layer < LAYER_LIMIT && layer_field <= F_VAR_Z;
   wire inv_dr_ok = in_inv_dr && pair < PAIR_LIMIT;
-  wire ms_ok = in_ms && !paddr[11] && ms_layer < LAYER_LIMIT && {1'b0, ms_col} < COL_LIMIT;
+  wire ms_ok = in_ms && ms_layer < MS_LAYER_LIMIT && {1'b0, ms_col} < MS_COL_LIMIT;
   wire geo_ok = in_geo && {1'b0, geo_entry} < GEO_LIMIT && geo_word != 2'd3;
 
   // Base registers
@@ -231,12 +282,31 @@ module mtf_regs (
   wire base_ro = in_base && (base_offset == A_ID[7:0] || base_offset == A_SLOT_STATUS[7:0]) ||
       event_cnt || lane_cnt;
 
-  wire mapped = aligned && (base_rw || base_ro || layer_ok || inv_dr_ok || ms_ok || geo_ok);
-  wire range_bad = pwrite && in_base && (
+  // Vertex registers, then the weight table from 0x340
+  wire vtx_scalar = in_vtx && base_offset <= A_VTX_MIN_SUM[7:0];
+  wire vtx_weight = in_vtx && base_offset[7:5] == A_VTX_WEIGHT[7:5];
+  wire [2:0] weight_word = paddr[4:2];
+
+  wire mapped = aligned && (base_rw || base_ro || layer_ok || inv_dr_ok || vtx_scalar ||
+      vtx_weight || ms_ok || geo_ok);
+  wire base_range_bad = in_base && (
       base_offset == A_HT_THRESH[7:0] &&
       (pwdata[2:0] < HT_THRESH_MIN || pwdata[2:0] > HT_THRESH_MAX) ||
       base_offset == A_MIN_LAYERS[7:0] &&
       (pwdata[2:0] < MIN_LAYERS_MIN || pwdata[2:0] > MIN_LAYERS_MAX));
+  wire [VTX_SHIFT_W-1:0] new_shift = pwdata[VTX_SHIFT_W-1:0];
+  wire [VTX_LAYERS_W-1:0] new_layers = pwdata[VTX_LAYERS_W-1:0];
+  wire [VTX_SUM_W-1:0] new_sum = pwdata[VTX_SUM_W-1:0];
+  wire vtx_range_bad = in_vtx && (
+      base_offset == A_VTX_BIN_SHIFT[7:0] &&
+      (new_shift < VTX_SHIFT_LOW || new_shift > VTX_SHIFT_HIGH) ||
+      base_offset == A_VTX_MIN_LAYERS[7:0] &&
+      (new_layers < VTX_LAYERS_LOW || new_layers > VTX_LAYERS_HIGH) ||
+      base_offset == A_VTX_MIN_SUM[7:0] &&
+      (new_sum == {VTX_SUM_W{1'b0}} || new_sum > VTX_SUM_HIGH));
+  // The wide r-z entry keeps 16 bits, and a write that sets bits 17:16 is refused
+  wire ms_range_bad = ms_ok && paddr[2] && (pwdata & MS_RZ_CLEAR) != 32'd0;
+  wire range_bad = pwrite && (base_range_bad || vtx_range_bad || ms_range_bad);
   wire access_error = !mapped || pwrite && (pstrb != 4'hF || base_ro) || range_bad;
   // Reads of the table and commits of an entry wait for the table
   wire geo_table = mapped && geo_ok && (!pwrite || geo_word == 2'd2) && !access_error;
@@ -251,6 +321,7 @@ module mtf_regs (
   reg [VAR_W-1:0] var_z_reg[0:N_LAYER-1];
   reg [INV_DR_W-1:0] inv_dr_reg[0:N_PAIR-1];
   reg [N_MS*MS_ENTRY_W-1:0] ms_reg;  // flat, every entry drives the engines
+  reg [VTX_N_WEIGHT*VTX_WEIGHT_W-1:0] vtx_weight_reg;
 
   wire [31:0] status;
   wire [N_CNT*CNT_W-1:0] counters;
@@ -294,6 +365,7 @@ module mtf_regs (
   reg [31:0] read_value;
   reg [31:0] base_value;
   reg [31:0] layer_value;
+  reg [31:0] vtx_value;
   integer n;
   integer l;
   integer p;
@@ -348,14 +420,29 @@ module mtf_regs (
   end
 
   always @(*) begin
+    case (base_offset)
+      A_VTX_BIN_SHIFT[7:0]: vtx_value = {{(32 - VTX_SHIFT_W) {1'b0}}, cfg_vtx_bin_shift};
+      A_VTX_MIN_LAYERS[7:0]: vtx_value = {{(32 - VTX_LAYERS_W) {1'b0}}, cfg_vtx_min_layers};
+      A_VTX_WIN[7:0]: vtx_value = {{(32 - VTX_WIN_W) {1'b0}}, cfg_vtx_win};
+      A_VTX_MIN_SUM[7:0]: vtx_value = {{(32 - VTX_SUM_W) {1'b0}}, cfg_vtx_min_sum};
+      default: vtx_value = vtx_weight ? vtx_weight_reg[weight_word*32+:32] : 32'd0;
+    endcase
+  end
+
+  always @(*) begin
     if (in_base) begin
       read_value = base_value;
     end else if (in_layer) begin
       read_value = layer_value;
     end else if (inv_dr_ok) begin
       read_value = {{(32 - INV_DR_W) {1'b0}}, inv_dr_reg[pair[PAIR_W-1:0]]};
+    end else if (in_vtx) begin
+      read_value = vtx_value;
     end else if (ms_ok) begin
       read_value = {{(32 - MS_ENTRY_W) {1'b0}}, ms_reg[ms_index*MS_ENTRY_W+:MS_ENTRY_W]};
+      if (paddr[2]) begin
+        read_value = read_value & ~MS_RZ_CLEAR;
+      end
     end else begin
       read_value = 32'd0;
     end
@@ -476,6 +563,26 @@ module mtf_regs (
     end
   end
 
+  // Vertex histogram. Only mapped offsets complete a write, so any other
+  // offset of the page is a weight word.
+  always @(posedge clk) begin
+    if (!presetn) begin
+      cfg_vtx_bin_shift <= VTX_SHIFT_RESET;
+      cfg_vtx_min_layers <= VTX_LAYERS_RESET;
+      cfg_vtx_win <= VTX_WIN_RESET;
+      cfg_vtx_min_sum <= VTX_MIN_SUM_RESET;
+      vtx_weight_reg <= VTX_WEIGHT_RESET;
+    end else if (write_done && in_vtx) begin
+      case (base_offset)
+        A_VTX_BIN_SHIFT[7:0]: cfg_vtx_bin_shift <= wdata[VTX_SHIFT_W-1:0];
+        A_VTX_MIN_LAYERS[7:0]: cfg_vtx_min_layers <= wdata[VTX_LAYERS_W-1:0];
+        A_VTX_WIN[7:0]: cfg_vtx_win <= wdata[VTX_WIN_W-1:0];
+        A_VTX_MIN_SUM[7:0]: cfg_vtx_min_sum <= wdata[VTX_SUM_W-1:0];
+        default: vtx_weight_reg[weight_word*32+:32] <= wdata;
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     for (p = 0; p < N_PAIR; p = p + 1) begin
       if (!presetn) begin
@@ -497,9 +604,16 @@ module mtf_regs (
   end
 
   // CONFIGURATION BUSES
-  assign cfg_ms = ms_reg;
+  assign cfg_vtx_weight = vtx_weight_reg;
   genvar gl;
   generate
+    for (gl = 0; gl < N_MS; gl = gl + 1) begin : g_ms
+      if (gl % 2 == 1) begin : g_rz
+        assign cfg_ms[gl*MS_ENTRY_W+:MS_ENTRY_W] = ms_reg[gl*MS_ENTRY_W+:MS_ENTRY_W] & MS_RZ_KEEP;
+      end else begin : g_rphi
+        assign cfg_ms[gl*MS_ENTRY_W+:MS_ENTRY_W] = ms_reg[gl*MS_ENTRY_W+:MS_ENTRY_W];
+      end
+    end
     for (gl = 0; gl < N_LAYER; gl = gl + 1) begin : g_layer
       assign cfg_r_nom[gl*R_W+:R_W] = r_nom_reg[gl];
       assign cfg_bend_win[gl*BEND_WIN_W+:BEND_WIN_W] = bend_win_reg[gl];
@@ -539,6 +653,7 @@ module mtf_regs (
       .stat_evt_drop       (stat_evt_drop),
       .stat_abort          (stat_abort),
       .stat_track_sent     (stat_track_sent),
+      .stat_vtx            (stat_vtx),
       .status              (status),
       .counters            (counters),
       .slot_status         (slot_status)

@@ -22,6 +22,7 @@ module mtf_regs_stat (
     stat_evt_drop,
     stat_abort,
     stat_track_sent,
+    stat_vtx,
     status,
     counters,
     slot_status
@@ -30,7 +31,7 @@ module mtf_regs_stat (
   `include "mtf_defs.vh"
 
   localparam integer CNT_W = 32;
-  localparam integer N_EVENT_CNT = 9;  // EVENT_CNT to LATE_FRAME_CNT
+  localparam integer N_EVENT_CNT = 10;  // EVENT_CNT to VTX_CNT
   localparam integer N_CNT = N_EVENT_CNT + N_LANE;
   localparam integer LANE_CNT_W = $clog2(N_LANE + 1);
   localparam integer COMB_CNT_W = $clog2(N_COMB + 1);
@@ -55,6 +56,7 @@ module mtf_regs_stat (
   localparam integer C_TRUNC = 6;
   localparam integer C_CAND_OVF = 7;
   localparam integer C_LATE = 8;
+  localparam integer C_VTX = 9;
 
   // PORTS
   input wire clk;
@@ -78,6 +80,7 @@ module mtf_regs_stat (
   input wire stat_evt_drop;
   input wire stat_abort;
   input wire stat_track_sent;
+  input wire stat_vtx;
   output reg [31:0] status;
   output wire [N_CNT*CNT_W-1:0] counters;
   output wire [31:0] slot_status;
@@ -125,6 +128,7 @@ module mtf_regs_stat (
   reg inc_evt_drop_reg;
   reg inc_trunc_reg;
   reg inc_cand_ovf_reg;
+  reg inc_vtx_reg;
   reg [LANE_CNT_W-1:0] inc_late_reg;
   reg [N_LANE-1:0] inc_lane_reg;
   reg [31:0] status_set_reg;
@@ -139,6 +143,7 @@ module mtf_regs_stat (
       inc_evt_drop_reg <= 1'b0;
       inc_trunc_reg <= 1'b0;
       inc_cand_ovf_reg <= 1'b0;
+      inc_vtx_reg <= 1'b0;
       inc_late_reg <= {LANE_CNT_W{1'b0}};
       inc_lane_reg <= {N_LANE{1'b0}};
       status_set_reg <= 32'd0;
@@ -151,6 +156,7 @@ module mtf_regs_stat (
       inc_evt_drop_reg <= stat_evt_drop;
       inc_trunc_reg <= stat_trunc;
       inc_cand_ovf_reg <= stat_cand_ovf;
+      inc_vtx_reg <= stat_vtx;
       inc_late_reg <= late_sum;
       inc_lane_reg <= lane_bad;
       status_set_reg <= 32'd0;
@@ -180,6 +186,7 @@ module mtf_regs_stat (
   assign increment[C_TRUNC] = {{(CNT_W - 1) {1'b0}}, inc_trunc_reg};
   assign increment[C_CAND_OVF] = {{(CNT_W - 1) {1'b0}}, inc_cand_ovf_reg};
   assign increment[C_LATE] = {{(CNT_W - LANE_CNT_W) {1'b0}}, inc_late_reg};
+  assign increment[C_VTX] = {{(CNT_W - 1) {1'b0}}, inc_vtx_reg};
 
   genvar gc;
   generate
