@@ -1,17 +1,24 @@
 // Bound assertions of mtf_regs: APB4 slave rules, the geometry request handshake and pulses.
 
-module mtf_regs_chk (
+module mtf_regs_chk #(
+    parameter integer LAYERS = 6,
+    parameter integer MS_ENTRY_BITS = 16
+) (
     input logic clk,
     input logic presetn,
     input logic psel,
     input logic penable,
     input logic pwrite,
     input logic [14:0] paddr,
+    input logic [31:0] pwdata,
     input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic irq,
     input logic cfg_relock,
+    input logic [3:0] cfg_vtx_bin_shift,
+    input logic [2:0] cfg_vtx_min_layers,
+    input logic [12:0] cfg_vtx_min_sum,
     input logic geo_req,
     input logic geo_we,
     input logic [9:0] geo_addr,
@@ -56,9 +63,36 @@ module mtf_regs_chk (
     complete && pwrite && pstrb != 4'hF |-> pslverr);
   a_error_read_only :
   assert property (@(posedge clk) disable iff (!checking)
-    complete && pwrite && (paddr == 15'h000 || paddr == 15'h048) |-> pslverr);
+    complete && pwrite && (paddr == 15'h000 || paddr == 15'h048 ||
+      paddr >= 15'h050 && paddr <= 15'h074) |-> pslverr);
   a_table_no_error :
   assert property (@(posedge clk) disable iff (!checking) complete && table_access |-> !pslverr);
+
+  // LEGAL RANGES OF THE VERTEX REGISTERS
+  localparam logic [31:0] MS_RZ_HIGH = ((32'd1 << MS_ENTRY_BITS) - 1) & ~32'hFFFF;
+  localparam logic [2:0] LAYER_TOP = 3'(LAYERS);
+  wire write_done = complete && pwrite;
+
+  a_error_vtx_shift :
+  assert property (@(posedge clk) disable iff (!checking)
+    write_done && paddr == 15'h300 && (pwdata[3:0] < 4 || pwdata[3:0] > 8) |-> pslverr);
+  a_error_vtx_layers :
+  assert property (@(posedge clk) disable iff (!checking)
+    write_done && paddr == 15'h304 && (pwdata[2:0] < 2 || pwdata[2:0] > LAYER_TOP) |-> pslverr);
+  a_error_vtx_sum :
+  assert property (@(posedge clk) disable iff (!checking)
+    write_done && paddr == 15'h30C && (pwdata[12:0] == 0 || pwdata[12:0] > 6120) |-> pslverr);
+  // Only the wide build has bits above the 16-bit r-z entry
+  a_error_ms_rz :
+  assert property (@(posedge clk) disable iff (!checking)
+    write_done && paddr[14:12] == 3'd1 && paddr[2] && (pwdata & MS_RZ_HIGH) != 0 |-> pslverr);
+
+  // The vertex configuration never holds a value outside its range
+  a_vtx_legal :
+  assert property (@(posedge clk) disable iff (!checking)
+    cfg_vtx_bin_shift >= 4 && cfg_vtx_bin_shift <= 8 &&
+    cfg_vtx_min_layers >= 2 && cfg_vtx_min_layers <= LAYER_TOP &&
+    cfg_vtx_min_sum >= 1 && cfg_vtx_min_sum <= 6120);
 
   // GEOMETRY REQUEST
   a_req_held :
@@ -84,24 +118,31 @@ module mtf_regs_chk (
 
 endmodule
 
-bind mtf_regs mtf_regs_chk u_mtf_regs_chk (
-    .clk         (clk),
-    .presetn     (presetn),
-    .psel        (psel),
-    .penable     (penable),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
-    .pstrb       (pstrb),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .irq         (irq),
-    .cfg_relock  (cfg_relock),
-    .geo_req     (geo_req),
-    .geo_we      (geo_we),
-    .geo_addr    (geo_addr),
-    .geo_wdata   (geo_wdata),
-    .geo_ack     (geo_ack),
-    .table_access(table_reg),
-    .status      (status),
-    .irq_en      (irq_en_reg)
+bind mtf_regs mtf_regs_chk #(
+    .LAYERS       (N_LAYER),
+    .MS_ENTRY_BITS(MS_ENTRY_W)
+) u_mtf_regs_chk (
+    .clk               (clk),
+    .presetn           (presetn),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .paddr             (paddr),
+    .pwdata            (pwdata),
+    .pstrb             (pstrb),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .cfg_relock        (cfg_relock),
+    .cfg_vtx_bin_shift (cfg_vtx_bin_shift),
+    .cfg_vtx_min_layers(cfg_vtx_min_layers),
+    .cfg_vtx_min_sum   (cfg_vtx_min_sum),
+    .geo_req           (geo_req),
+    .geo_we            (geo_we),
+    .geo_addr          (geo_addr),
+    .geo_wdata         (geo_wdata),
+    .geo_ack           (geo_ack),
+    .table_access      (table_reg),
+    .status            (status),
+    .irq_en            (irq_en_reg)
 );

@@ -9,7 +9,9 @@ module mtf_regs_stat_chk #(
     input logic [31:0] status_clear,
     input logic [31:0] status_set,
     input logic [31:0] status,
-    input logic [COUNT_BITS-1:0] counters
+    input logic [COUNT_BITS-1:0] counters,
+    input logic stat_vtx,
+    input logic [31:0] vtx_count
 );
 
   // W1C AGAINST A SET
@@ -32,6 +34,29 @@ module mtf_regs_stat_chk #(
   a_clear_wins :
   assert property (@(posedge clk) disable iff (!presetn) cnt_clr |=> counters == '0);
 
+  // VTX_CNT
+  // A trailer pulse lands two edges later, as a sent track does in TRACK_CNT,
+  // unless a clear comes in between. Nothing is checked until presetn has
+  // been high at two edges in a row.
+  // verilator lint_off PROCASSINIT
+  logic [1:0] settled = 2'd0;
+  // verilator lint_on PROCASSINIT
+  logic [1:0] vtx_pulse;
+  logic [31:0] vtx_count_last;
+  logic clear_last;
+
+  always_ff @(posedge clk) begin
+    vtx_pulse <= {vtx_pulse[0], stat_vtx};
+    vtx_count_last <= vtx_count;
+    clear_last <= cnt_clr;
+    if (!presetn) settled <= 2'd0;
+    else if (settled != 2'd2) settled <= settled + 2'd1;
+  end
+
+  a_vtx_count :
+  assert property (@(posedge clk) disable iff (!presetn) settled == 2'd2 |->
+    vtx_count == (clear_last ? 32'd0 : vtx_count_last + 32'(vtx_pulse[1])));
+
 endmodule
 
 bind mtf_regs_stat mtf_regs_stat_chk #(
@@ -43,5 +68,7 @@ bind mtf_regs_stat mtf_regs_stat_chk #(
     .status_clear(status_clear),
     .status_set  (status_set_reg),
     .status      (status),
-    .counters    (counters)
+    .counters    (counters),
+    .stat_vtx    (stat_vtx),
+    .vtx_count   (counters[C_VTX*CNT_W+:CNT_W])
 );
