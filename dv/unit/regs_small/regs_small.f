@@ -1,0 +1,2 @@
++define+MTF_SMALL
+-f dv/unit/regs/regs.f
