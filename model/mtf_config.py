@@ -21,6 +21,8 @@ ADDR_LANE_ERR_CNT = 0x080
 ADDR_LAYER = 0x100          # + 32 l
 LAYER_STRIDE = 32
 ADDR_INV_DR = 0x200
+ADDR_VTX_CNT = 0x074
+ADDR_VTX_WEIGHT = 0x340     # + 4 j, entries 4 j to 4 j + 3
 ADDR_MS = 0x1000
 ADDR_GEO = 0x4000
 
@@ -39,9 +41,18 @@ SCALARS = {
     "collect_margin": (ADDR_COLLECT_MARGIN, 16, 0, 0, 0xFFFF),
     "ht_kr": (ADDR_HT_KR, 18, 0, 0, (1 << 18) - 1),
     "kf_kr": (ADDR_KF_KR, 18, 0, 0, (1 << 18) - 1),
+    "vtx_bin_shift": (0x300, fmt.VTX_SHIFT_W, 6, fmt.VTX_SHIFT_MIN, fmt.VTX_SHIFT_MAX),
+    "vtx_min_layers": (0x304, fmt.VTX_LAYERS_W, min(4, fmt.N_LAYER), 2, fmt.N_LAYER),
+    "vtx_win": (0x308, fmt.VTX_WIN_W, 96, 0, 0xFFFF),
+    "vtx_min_sum": (0x30C, fmt.VTX_SUM_W, 1, 1, fmt.VTX_SUM_MAX),
 }
 SCALAR_AT = {spec[0]: name for name, spec in SCALARS.items()}
 LAYER_RESET = {"r_nom": 0, "bend_win": 64, "z_win": 160, "var_phi": 0, "var_z": 0}
+
+# nearest integer to 192 / (2 i + 1), at most 100
+VTX_WEIGHT_RESET = [100, 64, 38, 27, 21, 17, 15, 13, 11, 10, 9, 8, 8, 7, 7, 6,
+                    6, 5, 5, 5, 5, 4, 4, 4, 4, 4, 4, 3, 3, 3, 3, 3]
+VTX_WEIGHT_WORDS = fmt.VTX_N_WEIGHT // 4
 
 
 def geo_addr(entry, word):
@@ -79,6 +90,7 @@ class Config:
         for name in LAYER_REGS:
             setattr(self, name, [LAYER_RESET[name]] * fmt.N_LAYER)
         self.inv_dr = [0] * fmt.N_PAIR
+        self.vtx_weight = list(VTX_WEIGHT_RESET)
         if not hasattr(self, "ms"):
             self.ms = [[[0, 0] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
             self.ms_written = [[[False, False] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
@@ -100,7 +112,7 @@ class Config:
             return "unaligned or outside the window"
         if strobe != 0xF:
             return "partial strobe"
-        if addr == ADDR_ID or addr == ADDR_SLOT_STATUS or addr in ADDR_COUNTERS:
+        if addr in (ADDR_ID, ADDR_SLOT_STATUS, ADDR_VTX_CNT) or addr in ADDR_COUNTERS:
             return "read-only"
         if ADDR_LANE_ERR_CNT <= addr < ADDR_LANE_ERR_CNT + 4 * fmt.N_LANE:
             return "read-only"
@@ -137,6 +149,11 @@ class Config:
             return None
         if ADDR_INV_DR <= addr < ADDR_INV_DR + 4 * fmt.N_PAIR:
             self.inv_dr[(addr - ADDR_INV_DR) // 4] = data & fmt.mask(18)
+            return None
+        if ADDR_VTX_WEIGHT <= addr < ADDR_VTX_WEIGHT + 4 * VTX_WEIGHT_WORDS:
+            first = addr - ADDR_VTX_WEIGHT
+            for byte in range(4):
+                self.vtx_weight[first + byte] = data >> 8 * byte & 0xFF
             return None
         if ADDR_MS <= addr < ADDR_MS + 8 * MS_LAYER_COLS * fmt.N_LAYER:
             index, view = divmod((addr - ADDR_MS) // 4, 2)
@@ -178,6 +195,9 @@ class Config:
                 return getattr(self, LAYER_REGS[offset // 4])[layer]
         if ADDR_INV_DR <= addr < ADDR_INV_DR + 4 * fmt.N_PAIR and addr % 4 == 0:
             return self.inv_dr[(addr - ADDR_INV_DR) // 4]
+        if ADDR_VTX_WEIGHT <= addr < ADDR_VTX_WEIGHT + 4 * VTX_WEIGHT_WORDS and addr % 4 == 0:
+            first = addr - ADDR_VTX_WEIGHT
+            return sum(self.vtx_weight[first + byte] << 8 * byte for byte in range(4))
         if ADDR_MS <= addr < ADDR_MS + 8 * MS_LAYER_COLS * fmt.N_LAYER and addr % 4 == 0:
             index, view = divmod((addr - ADDR_MS) // 4, 2)
             layer, column = divmod(index, MS_LAYER_COLS)

@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 import mtf_formats as fmt
+import mtf_vertex
 
 # KALMAN FORMATS
 X_W = 24
@@ -344,5 +345,6 @@ def fit_event(cfg, ev, starts):
     tracks, flags = track_select(cfg, fits)
     header = fmt.pack_event_header(ev, n_tracks=flags["n_tracks"], fit_drop=starts.dropped > 0,
                                    track_ovf=flags["track_ovf"], sat=flags["sat"])
+    found = mtf_vertex.vertex(cfg, [fmt.unpack_track(beat) for beat in tracks])
     return ([("H", header)] + [("K", beat) for beat in tracks]
-            + [("R", fmt.pack_trailer(len(tracks), ev.event_id, ev.tag))])
+            + [("R", fmt.pack_trailer(len(tracks), ev.event_id, ev.tag, **found))])

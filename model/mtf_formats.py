@@ -159,6 +159,25 @@ OTRL_TRUNC_BIT = 10
 OTRL_ABORT_BIT = 11
 OTRL_EVENT_LSB = 12
 OTRL_TAG_LSB = 36
+OTRL_VTX_VALID_BIT = 40
+OTRL_VTX_Z0_LSB = 41
+OTRL_VTX_SUM_LSB = 57
+OTRL_VTX_MASK_LSB = 70
+OTRL_VTX_MASK_W = 24
+
+# VERTEX HISTOGRAM
+VTX_N_BIN = 128
+VTX_BIN_W = 7
+VTX_SHIFT_W = 4
+VTX_SHIFT_MIN = 4
+VTX_SHIFT_MAX = 8
+VTX_N_WEIGHT = 32
+VTX_WEIGHT_W = 8
+VTX_SUM_W = 13
+VTX_SUM_MAX = 6120
+VTX_Z0_W = 16
+VTX_WIN_W = 16
+VTX_LAYERS_W = 3
 
 OUT_HEADER = 1
 OUT_TRACK = 2
@@ -454,13 +473,23 @@ def unpack_track(beat):
 
 
 # OUTPUT TRAILER
-def pack_trailer(n_sent, event_id, tag, n_cut=0, trunc=False, abort=False):
+def pack_trailer(n_sent, event_id, tag, n_cut=0, trunc=False, abort=False, vtx_valid=False,
+                 vtx_z0=0, vtx_sum=0, vtx_mask=0):
     return (put(n_sent, OTRL_NSENT_LSB, NCAND_W, "n_sent")
             | put(n_cut, OTRL_NCUT_LSB, NCAND_W, "n_cut")
             | (int(bool(trunc)) << OTRL_TRUNC_BIT)
             | (int(bool(abort)) << OTRL_ABORT_BIT)
             | put(event_id, OTRL_EVENT_LSB, EVENT_ID_W, "event_id")
-            | put(tag, OTRL_TAG_LSB, TAG_W, "tag"))
+            | put(tag, OTRL_TAG_LSB, TAG_W, "tag")
+            | (int(bool(vtx_valid)) << OTRL_VTX_VALID_BIT)
+            | put(vtx_z0, OTRL_VTX_Z0_LSB, VTX_Z0_W, "vtx_z0", signed=True)
+            | put(vtx_sum, OTRL_VTX_SUM_LSB, VTX_SUM_W, "vtx_sum")
+            | put(vtx_mask, OTRL_VTX_MASK_LSB, OTRL_VTX_MASK_W, "vtx_mask"))
+
+
+# vertex part of the trailer
+VTX_FIELDS = ["vtx_valid", "vtx_z0", "vtx_sum", "vtx_mask"]
+OTRL_VTX_BITS = mask(OTRL_VTX_MASK_LSB + OTRL_VTX_MASK_W - OTRL_VTX_VALID_BIT) << OTRL_VTX_VALID_BIT
 
 
 def unpack_trailer(beat):
@@ -471,4 +500,8 @@ def unpack_trailer(beat):
         "abort": field(beat, OTRL_ABORT_BIT, 1),
         "event_id": field(beat, OTRL_EVENT_LSB, EVENT_ID_W),
         "tag": field(beat, OTRL_TAG_LSB, TAG_W),
+        "vtx_valid": field(beat, OTRL_VTX_VALID_BIT, 1),
+        "vtx_z0": sfield(beat, OTRL_VTX_Z0_LSB, VTX_Z0_W),
+        "vtx_sum": field(beat, OTRL_VTX_SUM_LSB, VTX_SUM_W),
+        "vtx_mask": field(beat, OTRL_VTX_MASK_LSB, OTRL_VTX_MASK_W),
     }

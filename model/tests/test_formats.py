@@ -185,7 +185,8 @@ class OutputBeatTest(unittest.TestCase):
                          24 | 3 << 5 | 1 << 10 | 0xABCDEF << 12 | 9 << 36)
         self.assertEqual(fmt.pack_trailer(0, 0, 0, abort=True), 1 << 11)
         self.assertEqual(fmt.unpack_trailer(fmt.pack_trailer(5, 17, 3)),
-                         {"n_sent": 5, "n_cut": 0, "trunc": 0, "abort": 0, "event_id": 17, "tag": 3})
+                         {"n_sent": 5, "n_cut": 0, "trunc": 0, "abort": 0, "event_id": 17, "tag": 3,
+                          "vtx_valid": 0, "vtx_z0": 0, "vtx_sum": 0, "vtx_mask": 0})
 
 
 class DefsTest(unittest.TestCase):
