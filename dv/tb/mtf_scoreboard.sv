@@ -28,6 +28,7 @@ package mtf_scoreboard_pkg;
     bit frame_open;
     int open_index;
     int tracks_sent;
+    longint unsigned last_frame_beat;  // transfer cycle of the frame's header or latest track
     bit any_trailer;
     longint unsigned last_trailer;  // transfer cycle of the latest trailer
     bit abort_pending;
@@ -42,6 +43,10 @@ package mtf_scoreboard_pkg;
     int frames_dropped;
     int aborts;
     int timing_checks;
+    int trailer_checks;  // trailers whose presentation cycle was checked
+    int vertices;  // trailers sent with VTX_VALID
+    int cut_mask_bits;  // VTX_MASK bits of tracks cut from truncated frames
+    longint unsigned worst_trailer_wait;  // trailer presented after S + D_VTX, cycles
     int worst_latency;
     int worst_stalled_latency;
     bit latency_seen;
@@ -60,6 +65,10 @@ package mtf_scoreboard_pkg;
       frames_dropped = 0;
       aborts = 0;
       timing_checks = 0;
+      trailer_checks = 0;
+      vertices = 0;
+      cut_mask_bits = 0;
+      worst_trailer_wait = 0;
       worst_latency = 0;
       worst_stalled_latency = 0;
       latency_seen = 1'b0;
@@ -83,6 +92,7 @@ package mtf_scoreboard_pkg;
       add_count(REG_TRUNC_CNT, 0, 0);
       add_count(REG_CAND_OVF_CNT, 0, 0);
       add_count(REG_LATE_FRAME_CNT, 0, 0);
+      add_count(REG_VTX_CNT, 0, 0);
       for (int lane = 0; lane < N_LANE; lane++) add_count(REG_LANE_ERR_CNT + 4 * lane, 0, 0);
       status_must = '0;
       status_may = '0;
@@ -390,6 +400,7 @@ package mtf_scoreboard_pkg;
       end
 
       header_first[found] = received.first;
+      last_frame_beat = received.cycle;
       next = found + 1;
       frame_open = 1'b1;
       open_index = found;
@@ -408,6 +419,7 @@ package mtf_scoreboard_pkg;
       end
       frame = expected[open_index];
       tracks_received++;
+      last_frame_beat = received.cycle;
       add_count(REG_TRACK_CNT, 1, 1);
       if (tracks_sent >= frame.n_tracks()) begin
         error($sformatf("frame %0d: track %0d beyond the %0d expected", open_index, tracks_sent,
@@ -475,12 +487,17 @@ package mtf_scoreboard_pkg;
       frame_open = 1'b0;
       trailer_first[open_index] = received.first;
       trailer_cycle[open_index] = received.cycle;
+      if (frame.trailer[TRAIL_VTX_VALID_BIT]) begin
+        add_count(REG_VTX_CNT, 1, 1);
+        vertices++;
+      end
 
       // Frame with every track sent
       if (tracks_sent == frame.n_tracks()) begin
         if (received.data != frame.trailer)
-          error($sformatf("trailer of frame %0d: expected %032h got %032h", open_index,
-                          frame.trailer, received.data));
+          error($sformatf("trailer of frame %0d: expected %032h got %032h%s", open_index,
+                          frame.trailer, received.data, trailer_diff(frame.trailer, received.data)));
+        check_trailer_cycle(received, 1'b0);
         return;
       end
 
@@ -499,14 +516,47 @@ package mtf_scoreboard_pkg;
                         n_sent, n_cut, frame.n_tracks()));
       if (received.data[TRAIL_EVENT_LSB+:EVENT_ID_W] != frame.trailer[TRAIL_EVENT_LSB+:EVENT_ID_W]
           || received.data[TRAIL_TAG_LSB+:TAG_W] != frame.trailer[TRAIL_TAG_LSB+:TAG_W]
-          || received.data[OUT_DATA_W-1:TRAIL_USED_W] != 0)
+          || received.data[OUT_DATA_W-1:TRAIL_USED_W+TRAIL_VTX_W] != 0)
         error($sformatf("truncated frame %0d: trailer %032h, expected IDs of %032h", open_index,
                         received.data, frame.trailer));
+
+      // The vertex is that of every selected track, cut or not
+      for (int i = n_sent; i < frame.n_tracks() && i < OTRL_VTX_MASK_W; i++)
+        if (frame.trailer[TRAIL_VTX_MASK_LSB+i]) cut_mask_bits++;
+      if (received.data[TRAIL_VTX_VALID_BIT+:TRAIL_VTX_W] !=
+          frame.trailer[TRAIL_VTX_VALID_BIT+:TRAIL_VTX_W])
+        error($sformatf("truncated frame %0d: vertex fields of %032h, expected those of %032h%s",
+                        open_index, received.data, frame.trailer,
+                        trailer_diff(frame.trailer, received.data)));
       if (!due_cycle(open_index + 1, due_next))
         error($sformatf("frame %0d truncated with no later event due", open_index));
       else if (received.first < due_next)
         error($sformatf("frame %0d truncated in cycle %0d, before the next event is due in %0d",
                         open_index, received.first, due_next));
+      check_trailer_cycle(received, 1'b1);
+    endfunction
+
+    // The trailer is presented in the later of the cycle after the frame's
+    // last beat and S + D_VTX. A truncated trailer also waits for the next
+    // event to become due, since the header of a late frame may be followed
+    // by an idle cycle that the cut falls into.
+    function void check_trailer_cycle(out_beat_t received, bit truncated);
+      longint unsigned ready_at;
+      longint unsigned due_next;
+      if (open_index >= timer.windows.size()) return;
+      ready_at = timer.windows[open_index].slot_start + D_VTX;
+      if (last_frame_beat + 1 > ready_at) ready_at = last_frame_beat + 1;
+      if (truncated && due_cycle(open_index + 1, due_next) && due_next > ready_at)
+        ready_at = due_next;
+      trailer_checks++;
+      if (received.first > timer.windows[open_index].slot_start + D_VTX
+          && received.first - timer.windows[open_index].slot_start - D_VTX > worst_trailer_wait)
+        worst_trailer_wait = received.first - timer.windows[open_index].slot_start - D_VTX;
+      if (received.first != ready_at)
+        error($sformatf("trailer of frame %0d presented in cycle %0d, expected %0d (S %0d + %0d, %s in %0d)",
+                        open_index, received.first, ready_at, timer.windows[open_index].slot_start,
+                        D_VTX, choose(tracks_sent == 0, "header taken", "last track taken"),
+                        last_frame_beat));
     endfunction
 
     // END OF A PHASE THAT WAS NOT CUT BY A RESET
@@ -567,6 +617,24 @@ package mtf_scoreboard_pkg;
       text = {text, field_diff("STUB_REF", want, got, TRK_REF_LSB, N_LAYER * TRK_REF_W)};
       text = {text, field_diff("FIT_ID", want, got, TRK_FIT_ID_LSB, FIT_ID_W)};
       text = {text, field_diff("SAT", want, got, TRK_SAT_BIT, 1)};
+      return {" (expected/got:", text, ")"};
+    endfunction
+
+    function string trailer_diff(logic [OUT_DATA_W-1:0] want, logic [OUT_DATA_W-1:0] got);
+      string text;
+      text = "";
+      text = {text, field_diff("N_SENT", want, got, TRAIL_N_SENT_LSB, NCAND_W)};
+      text = {text, field_diff("N_CUT", want, got, TRAIL_N_CUT_LSB, NCAND_W)};
+      text = {text, field_diff("TRUNC", want, got, TRAIL_TRUNC_BIT, 1)};
+      text = {text, field_diff("ABORT", want, got, TRAIL_ABORT_BIT, 1)};
+      text = {text, field_diff("EVENT_ID", want, got, TRAIL_EVENT_LSB, EVENT_ID_W)};
+      text = {text, field_diff("TAG", want, got, TRAIL_TAG_LSB, TAG_W)};
+      text = {text, field_diff("VTX_VALID", want, got, TRAIL_VTX_VALID_BIT, 1)};
+      text = {text, field_diff("VTX_Z0", want, got, TRAIL_VTX_Z0_LSB, VTX_Z0_W)};
+      text = {text, field_diff("VTX_SUM", want, got, TRAIL_VTX_SUM_LSB, VTX_SUM_W)};
+      text = {text, field_diff("VTX_MASK", want, got, TRAIL_VTX_MASK_LSB, OTRL_VTX_MASK_W)};
+      text = {text, field_diff("reserved", want, got, TRAIL_USED_W + TRAIL_VTX_W,
+                               OUT_DATA_W - TRAIL_USED_W - TRAIL_VTX_W)};
       return {" (expected/got:", text, ")"};
     endfunction
 

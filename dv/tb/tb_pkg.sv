@@ -29,6 +29,11 @@ package tb_pkg;
   localparam integer TRAIL_EVENT_LSB = 12;
   localparam integer TRAIL_TAG_LSB = 36;
   localparam integer TRAIL_USED_W = 40;
+  localparam integer TRAIL_VTX_VALID_BIT = 40;
+  localparam integer TRAIL_VTX_Z0_LSB = 41;
+  localparam integer TRAIL_VTX_SUM_LSB = 57;
+  localparam integer TRAIL_VTX_MASK_LSB = 70;
+  localparam integer TRAIL_VTX_W = 54;  // VTX_VALID to VTX_MASK
 
   // SCHEDULE FIGURES AT THE PORTS
   localparam integer UNLOCK_SLOTS = 4;
@@ -62,6 +67,7 @@ package tb_pkg;
   localparam integer REG_TRUNC_CNT = 'h068;
   localparam integer REG_CAND_OVF_CNT = 'h06C;
   localparam integer REG_LATE_FRAME_CNT = 'h070;
+  localparam integer REG_VTX_CNT = 'h074;
   localparam integer REG_LANE_ERR_CNT = 'h080;  // + 4 i
   localparam integer REG_LAYER = 'h100;  // + LAYER_STRIDE l
   localparam integer LAYER_STRIDE = 32;
@@ -71,6 +77,12 @@ package tb_pkg;
   localparam integer LAYER_VAR_PHI = 'h0C;
   localparam integer LAYER_VAR_Z = 'h10;
   localparam integer REG_INV_DR = 'h200;  // + 4 p
+  localparam integer REG_VTX_BIN_SHIFT = 'h300;
+  localparam integer REG_VTX_MIN_LAYERS = 'h304;
+  localparam integer REG_VTX_WIN = 'h308;
+  localparam integer REG_VTX_MIN_SUM = 'h30C;
+  localparam integer REG_VTX_WEIGHT = 'h340;  // + 4 j, entries 4 j to 4 j + 3
+  localparam integer VTX_WEIGHT_WORDS = 8;
   localparam integer REG_MS = 'h1000;  // + 4 (2 (32 l + c) + v)
   localparam integer MS_LAYER_BYTES = 'h100;
   localparam integer REG_GEO = 'h4000;  // + 16 e + 4 w
@@ -218,14 +230,58 @@ package tb_pkg;
         info.read_mask = 32'hF1;
       end
       REG_EVENT_CNT, REG_TRACK_CNT, REG_STUB_DROP_CNT, REG_LIST_FULL_CNT, REG_FIT_DROP_CNT,
-      REG_EVT_DROP_CNT, REG_TRUNC_CNT, REG_CAND_OVF_CNT, REG_LATE_FRAME_CNT: begin
+      REG_EVT_DROP_CNT, REG_TRUNC_CNT, REG_CAND_OVF_CNT, REG_LATE_FRAME_CNT, REG_VTX_CNT: begin
         info.access = ACCESS_RO;
         info.name = counter_name(addr);
         info.read_mask = '1;
       end
+      REG_VTX_BIN_SHIFT: begin
+        info.access = ACCESS_RW;
+        info.name = "VTX_BIN_SHIFT";
+        info.reset_value = 6;
+        info.read_mask = (1 << VTX_SHIFT_W) - 1;
+        info.field_mask = info.read_mask;
+        info.legal_low = VTX_SHIFT_MIN;
+        info.legal_high = VTX_SHIFT_MAX;
+      end
+      REG_VTX_MIN_LAYERS: begin
+        info.access = ACCESS_RW;
+        info.name = "VTX_MIN_LAYERS";
+        info.reset_value = (N_LAYER < 4) ? N_LAYER : 4;
+        info.read_mask = (1 << VTX_LAYERS_W) - 1;
+        info.field_mask = info.read_mask;
+        info.legal_low = 2;
+        info.legal_high = N_LAYER;
+      end
+      REG_VTX_WIN: begin
+        info.access = ACCESS_RW;
+        info.name = "VTX_WIN";
+        info.reset_value = 96;
+        info.read_mask = (1 << VTX_WIN_W) - 1;
+      end
+      REG_VTX_MIN_SUM: begin
+        info.access = ACCESS_RW;
+        info.name = "VTX_MIN_SUM";
+        info.reset_value = 1;
+        info.read_mask = (1 << VTX_SUM_W) - 1;
+        info.field_mask = info.read_mask;
+        info.legal_low = 1;
+        info.legal_high = VTX_SUM_MAX;
+      end
       default: ;
     endcase
     if (info.access != ACCESS_NONE) return info;
+
+    // VERTEX WEIGHTS
+    // Entry i is the nearest integer to 192 / (2 i + 1), at most 100.
+    if (addr >= REG_VTX_WEIGHT && addr < REG_VTX_WEIGHT + 4 * VTX_WEIGHT_WORDS) begin
+      info.access = ACCESS_RW;
+      info.name = $sformatf("VTX_WEIGHT[%0d]", (addr - REG_VTX_WEIGHT) / 4);
+      info.read_mask = '1;
+      for (int n = 0; n < 4; n++)
+        info.reset_value[8*n+:8] = 8'(weight_reset(int'(addr - REG_VTX_WEIGHT) + n));
+      return info;
+    end
 
     // LANE ERROR COUNTERS
     if (addr >= REG_LANE_ERR_CNT && addr < REG_LANE_ERR_CNT + 4 * N_LANE) begin
@@ -302,6 +358,12 @@ package tb_pkg;
     return info;
   endfunction
 
+  function automatic int weight_reset(int entry);
+    int value;
+    value = (384 + 2 * entry + 1) / (2 * (2 * entry + 1));
+    return value > 100 ? 100 : value;
+  endfunction
+
   // bank owner bits in BANK_OWNER0 (word 0) or BANK_OWNER1 (word 1)
   function automatic logic [31:0] owner_mask(bit word);
     int bits;
@@ -323,6 +385,7 @@ package tb_pkg;
       REG_TRUNC_CNT: return "TRUNC_CNT";
       REG_CAND_OVF_CNT: return "CAND_OVF_CNT";
       REG_LATE_FRAME_CNT: return "LATE_FRAME_CNT";
+      REG_VTX_CNT: return "VTX_CNT";
       default: return $sformatf("LANE_ERR_CNT[%0d]", (addr - REG_LANE_ERR_CNT) / 4);
     endcase
   endfunction

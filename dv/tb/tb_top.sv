@@ -254,6 +254,8 @@ module tb_top;
     $display("SUMMARY %s: %0d header timing checks, worst latency %0d cycles (limit %0d)%s",
              case_name, sb.timing_checks, sb.worst_latency, LATENCY_LIMIT,
              choose(sb.latency_seen, "", ", no track measured with tready high"));
+    $display("SUMMARY %s: %0d trailer timing checks, %0d trailers with a vertex, %0d cut tracks in a vertex mask",
+             case_name, sb.trailer_checks, sb.vertices, sb.cut_mask_bits);
     $display("SUMMARY %s: %s", case_name, sink.stall_figures());
     if (error_count == 0) $display("PASS %s", case_name);
     else $display("FAIL %s (%0d errors, first: %s)", case_name, error_count, first_error);
@@ -730,7 +732,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -1217,6 +1219,12 @@ module tb_top;
       // Longer than the ten idle cycles between full frames, so frames are cut
       stall_after(20, 12);
       stall_after(50, EVENT_PERIOD);
+    end else if (case_name == "vtx_trunc") begin
+      for (int frame = 2; frame < 20; frame += 3) stall_after(frame, VTX_TRUNC_STALL);
+    end else if (case_name == "vtx_stalled") begin
+      stall_after(2, VTX_HELD_SLOTS * EVENT_PERIOD);
+    end else if (case_name == "vtx_after_drop") begin
+      stall_after(3, 20 * EVENT_PERIOD);
     end
   endtask
 
@@ -1224,6 +1232,9 @@ module tb_top;
     if (case_name == "record_fifo_stall") return 9 * EVENT_PERIOD + 2;
     if (case_name == "long_stall") return 20 * EVENT_PERIOD;
     if (case_name == "fit_full_load_stall") return EVENT_PERIOD + 12;
+    if (case_name == "vtx_trunc") return 6 * VTX_TRUNC_STALL;
+    if (case_name == "vtx_stalled") return VTX_HELD_SLOTS * EVENT_PERIOD;
+    if (case_name == "vtx_after_drop") return 20 * EVENT_PERIOD;
     return 0;
   endfunction
 
@@ -1236,6 +1247,7 @@ module tb_top;
     exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
     check_field_sat_intent(frames);
+    check_vertex_intent(frames);
     stall_cycles = planned_stalls();
     watchdog_limit = cycle + run_length(stim);
     if (case_name == "mixed_layers_stall") sink_mode = SINK_RANDOM;
@@ -1246,6 +1258,7 @@ module tb_top;
       if (!stall_seed_set) error($sformatf("case %s needs +stall_seed=<n>", case_name));
       note($sformatf("random tready stalls from seed %0d", sink.seed_value));
     end
+    if (case_name == "vtx_regs") vertex_register_checks();
     apply_config(stim, 1'b0);
     sb.start_phase(frames);
     first_slot = cycle + CONFIG_GAP;
@@ -1258,6 +1271,7 @@ module tb_top;
     apply_exact_counts();
     check_outcome();
     check_field_sat_outcome();
+    check_vertex_outcome();
     end_checks();
   endtask
 
@@ -1310,7 +1324,9 @@ module tb_top;
     bit both_low;  // both inputs sampled low at one edge
     lane_beat_t lone_header;
     lane_beat_t held;
+    int unsigned first_read;  // first APB transfer after presetn
     held_write = case_name == "reset_apb_write";
+    first_read = case_name == "vtx_reset_apb" ? REG_VTX_BIN_SHIFT : REG_ID;
     edges = case_name == "reset_apb_edges" || held_write;
     dp_edges = case_name == "reset_dp_edges";
     stall = kind == RESET_MID_FRAME || kind == RESET_OVERLAP || kind == RESET_SEQUENCE
@@ -1507,9 +1523,10 @@ module tb_top;
       presetn = 1'b1;
       rst_n = 1'b1;
       apb.allow_wait = 1'b1;
-      apb.read(REG_ID, data);
+      apb.read(first_read, data);
       apb.allow_wait = 1'b0;
-      if (data !== ID_VALUE) error($sformatf("ID reads 0x%08h after presetn", data));
+      if (data !== (reg_info(first_read).reset_value & reg_info(first_read).read_mask))
+        error($sformatf("%s reads 0x%08h after presetn", reg_info(first_read).name, data));
       if (apb.done_cycle != open_edge)
         error($sformatf("APB transfer started as presetn rose completed in cycle %0d, expected %0d",
                         apb.done_cycle, open_edge));
@@ -1608,7 +1625,7 @@ module tb_top;
       'h030,
       'h03C,
       'h04C,
-      'h074,
+      'h078,
       'h07C,
       REG_LANE_ERR_CNT + 4 * N_LANE,
       'h0FC,
@@ -1616,6 +1633,9 @@ module tb_top;
       REG_LAYER + 5 * LAYER_STRIDE + 'h1C,
       REG_LAYER + N_LAYER * LAYER_STRIDE,
       REG_INV_DR + 4 * N_PAIR,
+      REG_VTX_MIN_SUM + 4,
+      REG_VTX_WEIGHT - 4,
+      REG_VTX_WEIGHT + 4 * VTX_WEIGHT_WORDS,
       'hFFC,
       REG_MS + 4 * N_MS,
       'h3FFC,
@@ -1840,6 +1860,210 @@ module tb_top;
                                        irq, value));
   endtask
 
+  // VERTEX CASES
+  localparam integer VTX_TRUNC_STALL = 16;  // tready low inside a frame of many tracks
+  localparam integer VTX_HELD_SLOTS = 5;  // slots of tready low behind one frame
+  localparam integer VTX_CUT_EVENT = 10;  // event whose open frame the reset cuts
+  localparam integer VTX_CUT_FILL = L_IN + T_VTX_EV + 7;  // L0 after S, histogram being filled
+  localparam integer VTX_CUT_WAIT = D_VTX - 4;  // L0 after S, trailer waiting for S + D_VTX
+  localparam integer VTX_CUT_TRACKS = 2;
+  localparam integer VTX_FULL_RATE_EVENTS = 200;
+
+  function automatic bit vertex_stim_case(string name);
+    string names[] = '{
+        "vtx_lone_bin",
+        "vtx_two_bins",
+        "vtx_range_ends_4",
+        "vtx_range_ends_6",
+        "vtx_equal_windows",
+        "vtx_sat",
+        "vtx_zero_weights",
+        "vtx_one_bin_24",
+        "vtx_shift_4",
+        "vtx_shift_5",
+        "vtx_shift_6",
+        "vtx_shift_7",
+        "vtx_shift_8",
+        "vtx_trunc",
+        "vtx_stalled",
+        "vtx_after_drop",
+        "vtx_full_rate",
+        "vtx_regs"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit vertex_reset_case(string name);
+    return name == "vtx_reset_fill" || name == "vtx_reset_wait";
+  endfunction
+
+  // Cases that come with the model's exact counts
+  function automatic bit vertex_case(string name);
+    return vertex_stim_case(name) || vertex_reset_case(name) || name == "vtx_reset_apb";
+  endfunction
+
+  function automatic int vertex_frames(ref out_frame frames[$], input bit valid,
+                                       input int min_tracks = 1);
+    int count = 0;
+    foreach (frames[i])
+      if (frames[i].trailer[TRAIL_VTX_VALID_BIT] == valid && frames[i].n_tracks() >= min_tracks)
+        count++;
+    return count;
+  endfunction
+
+  function automatic int sat_frames(ref out_frame frames[$]);
+    int count = 0;
+    foreach (frames[i]) if (frames[i].header[HEAD_SAT_BIT]) count++;
+    return count;
+  endfunction
+
+  function automatic void check_vertex_intent(ref out_frame frames[$]);
+    int count = 0;
+    if (!vertex_stim_case(case_name)) return;
+    case (case_name)
+      "vtx_lone_bin": begin
+        foreach (frames[i])
+          if (frames[i].n_tracks() == 1 && frames[i].trailer[TRAIL_VTX_MASK_LSB]) count++;
+        require(count >= 8 && count == vertex_frames(frames, 1'b1),
+                "give eight lone tracks, each in its own vertex mask");
+      end
+      "vtx_two_bins", "vtx_equal_windows":
+      require(vertex_frames(frames, 1'b1, 2) == frames.size() && frames.size() >= 6,
+              "give a vertex with two or more tracks in every event");
+      "vtx_range_ends_4", "vtx_range_ends_6":
+      require(vertex_frames(frames, 1'b1) >= 4 && vertex_frames(frames, 1'b0) >= 2,
+              "give vertices at the range ends and lone tracks outside it");
+      "vtx_sat":
+      require(sat_frames(frames) == frames.size() && vertex_frames(frames, 1'b1) == frames.size(),
+              "send a saturated track beside a vertex in every event");
+      "vtx_zero_weights":
+      require(vertex_frames(frames, 1'b0) == frames.size() && count_tracks(frames) != 0,
+              "send tracks with no vertex");
+      "vtx_one_bin_24": begin
+        foreach (frames[i])
+          if (frames[i].n_tracks() == N_TRACK
+              && frames[i].trailer[TRAIL_VTX_SUM_LSB+:VTX_SUM_W] == VTX_SUM_MAX
+              && frames[i].trailer[TRAIL_VTX_MASK_LSB+:OTRL_VTX_MASK_W] == '1)
+            count++;
+        require(count != 0, "put 24 tracks of weight 255 in one bin");
+      end
+      "vtx_full_rate":
+      require(frames.size() >= VTX_FULL_RATE_EVENTS && vertex_frames(frames, 1'b1) != 0,
+              "send vertices at full rate");
+      default:
+      require(vertex_frames(frames, 1'b1) * 2 >= frames.size(), "give a vertex in half the events");
+    endcase
+  endfunction
+
+  function automatic void check_vertex_outcome();
+    if (!vertex_stim_case(case_name)) return;
+    if (case_name == "vtx_trunc" && (sb.frames_truncated == 0 || sb.cut_mask_bits == 0))
+      error($sformatf("%0d frames truncated, %0d cut tracks in a vertex mask, expected both",
+                      sb.frames_truncated, sb.cut_mask_bits));
+    if (case_name == "vtx_stalled"
+        && (sb.frames_dropped != 0 || sb.worst_trailer_wait < 2 * EVENT_PERIOD))
+      error($sformatf("%0d events dropped, longest trailer wait %0d cycles, expected none and two slots",
+                      sb.frames_dropped, sb.worst_trailer_wait));
+    if (case_name == "vtx_after_drop" && sb.frames_dropped == 0) error("no event dropped whole");
+    if (case_name == "vtx_full_rate" && (sb.frames_dropped != 0 || sb.frames_truncated != 0))
+      error($sformatf("%0d events dropped, %0d frames truncated at full rate", sb.frames_dropped,
+                      sb.frames_truncated));
+    if (sb.trailer_checks != sb.frames_received)
+      error($sformatf("trailer timing checked for %0d of %0d frames", sb.trailer_checks,
+                      sb.frames_received));
+  endfunction
+
+  // Writes outside each legal range are refused and leave the value, then
+  // the range ends and reserved bits are written, and the reset values are
+  // put back before the case's own configuration.
+  task automatic vertex_register_checks();
+    int unsigned scalars[] = '{REG_VTX_BIN_SHIFT, REG_VTX_MIN_LAYERS, REG_VTX_WIN, REG_VTX_MIN_SUM};
+    reg_write(REG_VTX_BIN_SHIFT, VTX_SHIFT_MIN - 1);
+    reg_write(REG_VTX_BIN_SHIFT, VTX_SHIFT_MAX + 1);
+    reg_write(REG_VTX_BIN_SHIFT, 32'h0);
+    reg_write(REG_VTX_BIN_SHIFT, 32'hF);
+    reg_write(REG_VTX_MIN_LAYERS, 32'h0);
+    reg_write(REG_VTX_MIN_LAYERS, 32'h1);
+    reg_write(REG_VTX_MIN_LAYERS, N_LAYER + 1);
+    reg_write(REG_VTX_MIN_SUM, 32'h0);
+    reg_write(REG_VTX_MIN_SUM, VTX_SUM_MAX + 1);
+    reg_write(REG_VTX_MIN_SUM, (1 << VTX_SUM_W) - 1);
+    reg_write(REG_VTX_MIN_SUM, 32'hFFFF_E000);
+    reg_write(REG_VTX_CNT, 32'h1);
+    reg_write(REG_VTX_WEIGHT + 1, 32'h1);
+    reg_write(REG_VTX_WEIGHT, 32'h0101_0101, 4'b0111);
+    check_readback();
+    reg_write(REG_VTX_BIN_SHIFT, 32'hFFFF_FFF0 | VTX_SHIFT_MIN);
+    reg_write(REG_VTX_MIN_LAYERS, 32'h2);
+    reg_write(REG_VTX_MIN_SUM, 32'hFFFF_E001);
+    reg_write(REG_VTX_WIN, 32'hFFFF_FFFF);
+    reg_write(REG_VTX_WEIGHT + 4 * (VTX_WEIGHT_WORDS - 1), 32'hFFFF_FFFF);
+    check_readback();
+    reg_write(REG_VTX_BIN_SHIFT, VTX_SHIFT_MAX);
+    reg_write(REG_VTX_MIN_LAYERS, N_LAYER);
+    reg_write(REG_VTX_MIN_SUM, VTX_SUM_MAX);
+    reg_write(REG_VTX_WIN, 32'h0);
+    check_readback();
+    foreach (scalars[i]) reg_write(scalars[i], reg_info(scalars[i]).reset_value);
+    for (int j = 0; j < VTX_WEIGHT_WORDS; j++)
+      reg_write(REG_VTX_WEIGHT + 4 * j, reg_info(REG_VTX_WEIGHT + 4 * j).reset_value);
+    check_readback();
+  endtask
+
+  // rst_n leaves the registers and VTX_CNT as they were, from the first
+  // transfer after it on
+  task automatic vertex_reads_after_rst_n(longint unsigned release_edge);
+    logic [31:0] data;
+    apb.read(REG_VTX_CNT, data);
+    note($sformatf("VTX_CNT read as rst_n rose (cycle %0d): %0d, expected %0d to %0d",
+                   release_edge, data, sb.count_min[REG_VTX_CNT], sb.count_max[REG_VTX_CNT]));
+    if (data < sb.count_min[REG_VTX_CNT] || data > sb.count_max[REG_VTX_CNT])
+      error($sformatf("VTX_CNT reads %0d as rst_n rises, expected %0d to %0d", data,
+                      sb.count_min[REG_VTX_CNT], sb.count_max[REG_VTX_CNT]));
+    reg_expect(REG_VTX_BIN_SHIFT, expected_value(REG_VTX_BIN_SHIFT), " after rst_n");
+    reg_expect(REG_VTX_WEIGHT, expected_value(REG_VTX_WEIGHT), " after rst_n");
+  endtask
+
+  // TWO RUNS
+  // The first stimulus, then with no event in flight the registers of the
+  // second one, which differ in the vertex weights, and its events. The
+  // first run holds a multiple of 16 events, so that the tags of the second
+  // run start from 0 as in the model's run of it.
+  task automatic run_two_runs();
+    stimulus first;
+    stimulus second;
+    out_frame first_frames[$];
+    out_frame second_frames[$];
+    first = new;
+    second = new;
+    if (!load_phase(stim_path, exp_path, first, first_frames)) return;
+    if (!load_phase(post_stim_path, post_exp_path, second, second_frames)) return;
+    require(first_frames.size() % 16 == 0 && first_frames.size() != 0,
+            "hold a multiple of 16 events in the first run");
+    require(first.write_addr.size() == second.write_addr.size()
+            && first.write_data != second.write_data, "change the configuration between runs");
+    watchdog_limit = cycle + run_length(first) + run_length(second) + 100 * second.write_addr.size();
+    apply_config(first, 1'b0);
+    sb.start_phase(first_frames);
+    first_slot = cycle + CONFIG_GAP;
+    first.schedule(first_slot);
+    wait_traffic_end(first, first_slot);
+    sb.finish_phase();
+    check_readback();
+
+    // Second run, the slot timer unlocked by CTRL.EN at 0
+    apply_config(second, 1'b1);
+    timer.reset();
+    sb.start_phase(second_frames);
+    first_slot = cycle + CONFIG_GAP;
+    second.schedule(first_slot);
+    wait_traffic_end(second, first_slot);
+    sb.finish_phase();
+    if (sb.vertices == 0) error("no vertex in either run");
+    end_checks();
+  endtask
+
   // CASE SELECTION
   function automatic bit stim_case(string name);
     string names[] = '{
@@ -1893,7 +2117,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -1929,6 +2153,7 @@ module tb_top;
         && case_name != "reset_both" && case_name != "reset_dp_edges"
         && case_name != "reset_apb_mid_frame" && case_name != "reset_both_edges"
         && case_name != "reset_overlap" && case_name != "reset_dp_then_apb"
+        && case_name != "vtx_reset_apb" && case_name != "vtx_weights_runs"
         && !reset_rule_case(case_name)) begin
       error($sformatf("unknown case %s", case_name));
       return;
@@ -1954,6 +2179,8 @@ module tb_top;
     else if (case_name == "reset_both_edges") run_reset(RESET_BOTH);
     else if (case_name == "reset_overlap") run_reset(RESET_OVERLAP);
     else if (case_name == "reset_dp_then_apb") run_reset(RESET_SEQUENCE);
+    else if (case_name == "vtx_reset_apb") run_reset(RESET_REGISTERS);
+    else if (case_name == "vtx_weights_runs") run_two_runs();
     else if (reset_rule_case(case_name)) run_reset_rules();
     else run_stim_case();
   endtask
@@ -2030,7 +2257,7 @@ module tb_top;
         || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped"
         || name == "reset_dp_dropped_before" || name == "reset_dp_close"
         || overflow_case(name) || late_drop_case(name) || name == "reset_apb_dropped"
-        || name == "reset_both_dropped";
+        || name == "reset_both_dropped" || vertex_reset_case(name);
   endfunction
 
   function automatic bit overflow_case(string name);
@@ -2143,6 +2370,10 @@ module tb_top;
       end
       cut_offset = CLOSE_OFFSET;
     end
+    if (vertex_reset_case(case_name)) begin
+      cut_event = VTX_CUT_EVENT;
+      cut_offset = case_name == "vtx_reset_fill" ? VTX_CUT_FILL : VTX_CUT_WAIT;
+    end
     if ($value$plusargs("cut_event=%d", cut_event)) note($sformatf("cut_event %0d", cut_event));
     if ($value$plusargs("cut_offset=%d", cut_offset)) note($sformatf("cut_offset %0d", cut_offset));
     require(cut_event < pre_frames.size(), "hold the event that the reset cuts");
@@ -2201,8 +2432,13 @@ module tb_top;
     lanes_bad = 0;
     for (int lane = 0; lane < N_LANE; lane++)
       if (pre_frames[cut_event].lane_status(lane) != LSTAT_OK) lanes_bad++;
+    if (vertex_reset_case(case_name))
+      require(open_before && output_next == cut_event + 1
+              && pre_frames[cut_event].n_tracks() >= VTX_CUT_TRACKS,
+              $sformatf("cut the open frame of event %0d with %0d or more tracks", cut_event,
+                        VTX_CUT_TRACKS));
     if (!dropping && case_name != "reset_dp_close" && !overflow_case(case_name)
-        && !late_drop_case(case_name)) begin
+        && !late_drop_case(case_name) && !vertex_reset_case(case_name)) begin
       require(output_next <= cut_event - 1 && lanes_bad != 0
               && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
               && pre_frames[cut_event-1].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0,
@@ -2279,6 +2515,7 @@ module tb_top;
     lane_watch_from = release_edge;
     wait_until(release_edge);
     rst_n = 1'b1;
+    if (vertex_reset_case(case_name)) vertex_reads_after_rst_n(release_edge);
     wait_until(open_edge + 1);
     drain_logs();
     if (lane_watch || lane_watch_seen != open_edge)
