@@ -76,6 +76,9 @@ def compare_frames(expected, received):
             if trailer["n_sent"] != sent or sent + trailer["n_cut"] != n_tracks:
                 diffs.append(f"frame {index}: truncated trailer counts {trailer['n_sent']} sent, "
                              f"{trailer['n_cut']} cut, expected {n_tracks} tracks")
+            if got["R"] & fmt.OTRL_VTX_BITS != exp["R"] & fmt.OTRL_VTX_BITS:
+                diffs.append(f"frame {index}: truncated trailer vertex {got['R']:032x}, "
+                             f"expected that of {exp['R']:032x}")
         else:
             wanted = exp["K"]
             if got["R"] != exp["R"]:
@@ -198,6 +201,41 @@ def measure(stim, cfg, events, frames, print_misses):
     return np.array(rows), chi2_ok, chi2_n, muons, found, unmatched, duplicates
 
 
+# VERTEX
+def vertex_figures(cfg, events, frames, true_z0):
+    """Events whose VTX_Z0 lies within VTX_WIN of the true vertex, and the differences
+    of the valid vertices from it in mm."""
+    import toysim
+    near = total = 0
+    diffs = []
+    for ev, frame in zip(events, frames):
+        if ev.source_event not in true_z0:
+            continue
+        total += 1
+        trailer = fmt.unpack_trailer(frame["R"])
+        if not trailer["vtx_valid"]:
+            continue
+        diff = trailer["vtx_z0"] * toysim.Z_LSB - true_z0[ev.source_event]
+        diffs.append(diff)
+        near += abs(diff) <= cfg.vtx_win * toysim.Z_LSB
+    return near, total, np.array(diffs)
+
+
+def vertex_report(cfg, near, total, diffs):
+    import toysim
+    if not total:
+        print("FAIL vertex: no event with a true vertex")
+        return True
+    print(f"vertex within VTX_WIN ({cfg.vtx_win * toysim.Z_LSB:.1f} mm) of the true z0: "
+          f"{near}/{total} = {near / total:.4f} of events (no target)")
+    if len(diffs):
+        print(f"vertex resolution: RMS(VTX_Z0 - true z0) {math.sqrt(np.mean(diffs ** 2)):.3f} mm, "
+              f"mean {np.mean(diffs):.3f} mm, over {len(diffs)} valid vertices (no target)")
+    else:
+        print("vertex resolution: no valid vertex")
+    return False
+
+
 def verdict(value, limit, at_most=True):
     good = value <= limit if at_most else value >= limit
     return "PASS" if good else "FAIL"
@@ -251,6 +289,8 @@ def main(argv=None):
     parser.add_argument("--double", action="store_true")
     parser.add_argument("--print-misses", action="store_true")
     parser.add_argument("--model-only", action="store_true")
+    parser.add_argument("--vertex", metavar="VTX",
+                        help="true vertex z0 per event, as toysim.py --vertex writes it")
     args = parser.parse_args(argv)
 
     stim, cfg, events, expected, _ = mtf_model.run(args.stim)
@@ -273,6 +313,15 @@ def main(argv=None):
             return 1
         figures = measure(stim, cfg, events, frames, args.print_misses)
         failed |= report(*figures, len(events))
+    if args.vertex:
+        import toysim
+        frames = [frame for frame in split_frames(received)
+                  if not frame.get("stray") and frame["R"] is not None]
+        if len(frames) != len(events):
+            print(f"FAIL {len(frames)} received frames for {len(events)} events")
+            return 1
+        failed |= vertex_report(cfg, *vertex_figures(cfg, events, frames,
+                                                     toysim.read_vertices(args.vertex)))
     print("FAIL" if failed else "PASS")
     return 1 if failed else 0
 

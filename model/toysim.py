@@ -79,6 +79,14 @@ ETA_MAX = 1.0
 CAP_MUONS = 40
 PAIR_MIN_PHI0 = 4 * BIN_WIDTH
 
+# VERTEX MODE
+# Hard-scatter and pileup pT follow dN/dpT ~ pT^-n above --pt-min, pileup
+# falling faster.
+VERTEX_TRACKS = 6
+PILEUP_TRACKS = 4
+HARD_PT_INDEX = 3.0
+PILEUP_PT_INDEX = 4.0
+
 # CONFIGURATION
 HT_THRESH = min(5, fmt.N_LAYER)
 MIN_LAYERS = min(4, fmt.N_LAYER)
@@ -455,6 +463,36 @@ def overlap_muon(args, rng, stats):
     return muon, stubs
 
 
+def falling_pt(args, rng, index):
+    """pT from dN/dpT ~ pT^-index between --pt-min and --pt-max."""
+    power = 1 - index
+    low, high = args.pt_min ** power, args.pt_max ** power
+    return (low + rng.random() * (high - low)) ** (1 / power)
+
+
+def vertex_z0(rng):
+    z0 = rng.normal(0, Z0_SIGMA)
+    while abs(z0) > Z0_MAX:
+        z0 = rng.normal(0, Z0_SIGMA)
+    return z0
+
+
+def vertex_muons(args, rng, stats):
+    """Tracks of one hard-scatter vertex, then pileup tracks each from its own z0."""
+    z0 = vertex_z0(rng)
+    stats["vertex_z0"].append(z0)
+    muons = []
+    for count, index, hard in ((args.vertex_tracks, HARD_PT_INDEX, 1),
+                               (args.pileup, PILEUP_PT_INDEX, 0)):
+        for _ in range(count):
+            charge = 1 if rng.random() < 0.5 else -1
+            muon = {"qpt": charge / falling_pt(args, rng, index), "phi0": draw_phi0(args, rng),
+                    "cot": math.sinh(rng.uniform(-args.eta_max, args.eta_max)),
+                    "z0": z0 if hard else vertex_z0(rng), "vertex": hard}
+            muons.append(muon)
+    return muons
+
+
 def event_muons(args, rng, stats):
     """Truth and stubs of the muons of one event."""
     if args.pair:
@@ -472,6 +510,8 @@ def event_muons(args, rng, stats):
             muon = draw_muon(args, rng)
             muon["phi0"] = -OWNED_HALF + (index + 0.5 + rng.uniform(-0.25, 0.25)) * spacing
             muons.append(muon)
+    elif args.vertex:
+        muons = vertex_muons(args, rng, stats)
     else:
         muons = [draw_muon(args, rng) for _ in range(args.muons)]
     result = []
@@ -541,6 +581,8 @@ def build_event(index, args, rng, skews, errors, stats):
             "qpt": muon["qpt"], "phi0": muon["phi0"], "cot": muon["cot"], "z0": muon["z0"],
             "eta": math.asinh(muon["cot"]),
         })
+        if "vertex" in muon:
+            event.truths[-1]["vertex"] = muon["vertex"]
         for lane, beat, _ in stubs:
             lane_stubs[lane].append((beat, particle))
     if args.noise:
@@ -593,6 +635,32 @@ def build_event(index, args, rng, skews, errors, stats):
     return event
 
 
+# TRUE VERTICES
+def vertex_path(stim_path):
+    base = stim_path[:-4] if stim_path.endswith(".hex") else stim_path
+    return base + ".vtx"
+
+
+def write_vertices(path, z0s):
+    with open(path, "w") as handle:
+        handle.write("# event, true vertex z0 in mm\n")
+        for index, z0 in enumerate(z0s):
+            handle.write(f"{index} {z0:.4f}\n")
+
+
+def read_vertices(path):
+    z0s = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) != 2:
+                raise ValueError(f"{path}: bad line {line.strip()}")
+            z0s[int(words[0])] = float(words[1])
+    return z0s
+
+
 def parse_args(argv=None):
     parser = argparse.ArgumentParser(description="Toy barrel tracker: writes a Martigny-TF stimulus file.")
     parser.add_argument("--events", type=int, default=100)
@@ -623,6 +691,15 @@ def parse_args(argv=None):
     parser.add_argument("--foreign", action="store_true",
                         help="one stub per event on a module of another lane's bank")
     parser.add_argument("--gap-slots", type=int, default=0, help="idle slots between events")
+    parser.add_argument("--vertex", action="store_true",
+                        help="a hard-scatter vertex and pileup tracks per event instead of "
+                        "--muons, with the true vertex z0 written to <out without .hex>.vtx")
+    parser.add_argument("--vertex-tracks", type=int, default=VERTEX_TRACKS,
+                        help="tracks from the hard-scatter vertex")
+    parser.add_argument("--pileup", type=int, default=PILEUP_TRACKS,
+                        help="pileup tracks, each from its own z0")
+    parser.add_argument("--write", action="append", default=[], metavar="ADDR:DATA",
+                        help="register write added to the configuration before CTRL.EN is set")
     parser.add_argument("--config-only", action="store_true")
     args = parser.parse_args(argv)
     if args.qpt is not None and abs(args.qpt) > QPT_MAX:
@@ -636,8 +713,12 @@ def main(argv=None):
     args = parse_args(argv)
     check_geometry()
     rng = np.random.default_rng(args.seed)
-    stim = stimfile.Stim(writes=config_writes())
-    stats = {"overlap_hit": 0, "overlap_missed": 0, "muon_stubs_cut": 0}
+    writes = config_writes()
+    if args.write:
+        extra = [tuple(int(part, 0) for part in item.split(":")) for item in args.write]
+        writes = writes[:-1] + extra + writes[-1:]
+    stim = stimfile.Stim(writes=writes)
+    stats = {"overlap_hit": 0, "overlap_missed": 0, "muon_stubs_cut": 0, "vertex_z0": []}
     if not args.config_only:
         skews = parse_skews(args.skew)
         errors = parse_errors(args.lane_error)
@@ -647,6 +728,8 @@ def main(argv=None):
     if out_dir:
         os.makedirs(out_dir, exist_ok=True)
     stimfile.write_stim(args.out, stim)
+    if args.vertex:
+        write_vertices(vertex_path(args.out), stats["vertex_z0"])
     if args.overlap:
         print(f"toysim: {stats['overlap_hit']} muons through an overlap, "
               f"{stats['overlap_missed']} missed after 50 tries", file=sys.stderr)
