@@ -84,6 +84,31 @@ TOP_CASES += reset_dp_late_drop_before
 TOP_CASES += reset_apb_dropped
 TOP_CASES += reset_both_dropped
 
+# VERTEX
+TOP_CASES += vtx_lone_bin
+TOP_CASES += vtx_two_bins
+TOP_CASES += vtx_range_ends_4
+TOP_CASES += vtx_range_ends_6
+TOP_CASES += vtx_equal_windows
+TOP_CASES += vtx_sat
+TOP_CASES += vtx_zero_weights
+TOP_CASES += vtx_one_bin_24
+TOP_CASES += vtx_shift_4
+TOP_CASES += vtx_shift_5
+TOP_CASES += vtx_shift_6
+TOP_CASES += vtx_shift_7
+TOP_CASES += vtx_shift_8
+TOP_CASES += vtx_trunc
+TOP_CASES += vtx_stalled
+TOP_CASES += vtx_after_drop
+TOP_CASES += vtx_full_rate
+TOP_CASES += vtx_regs
+TOP_CASES += vtx_reset_fill
+TOP_CASES += vtx_reset_wait
+TOP_CASES += vtx_reset_apb
+TOP_CASES += vtx_weights_runs
+top/vtx_full_rate: RUN_TIMEOUT := 900
+
 # SMALL CONFIGURATION
 SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
@@ -118,6 +143,7 @@ $(CASE_DIR)/reset_dp_overflow_before/gen.ok: dv/tests/cases/reset_dp_overflow.sh
 $(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.sh
 $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
+$(CASE_DIR)/vtx_reset_wait/gen.ok: dv/tests/cases/vtx_reset_fill.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

@@ -10,6 +10,7 @@ import mtf_config  # noqa: E402
 import mtf_fit  # noqa: E402
 import mtf_formats as fmt  # noqa: E402
 import mtf_front  # noqa: E402
+import mtf_vertex  # noqa: E402
 import stim as stimfile  # noqa: E402
 import toysim  # noqa: E402
 
@@ -713,6 +714,273 @@ def fit_jobs(stim):
     return [len(mtf_fit.event_jobs(cfg, ev)) for ev in events]
 
 
+# VERTEX CASES
+VTX_SHIFT_ADDR = mtf_config.SCALARS["vtx_bin_shift"][0]
+VTX_MIN_SUM_ADDR = mtf_config.SCALARS["vtx_min_sum"][0]
+
+
+def weight_writes(weights):
+    return [(mtf_config.ADDR_VTX_WEIGHT + 4 * word,
+             sum(weights[4 * word + byte] << 8 * byte for byte in range(4)))
+            for word in range(mtf_config.VTX_WEIGHT_WORDS)]
+
+
+def vertex_builder(extra=(), overrides=None):
+    """Builder whose configuration adds the given writes before CTRL.EN is set."""
+    builder = Builder(overrides)
+    builder.base_writes = builder.base_writes[:-1] + list(extra) + builder.base_writes[-1:]
+    builder.cfg = mtf_config.from_writes(builder.base_writes)
+    return builder
+
+
+def half_column_qpt(rng, index):
+    """q/pT in the middle of weight index |QPT| >>> 10 = index, either sign."""
+    qpt = (index + rng.uniform(0.3, 0.7)) * toysim.COL_WIDTH / 2
+    return qpt if rng.random() < 0.5 else -qpt
+
+
+def alone(builder, stubs):
+    """Selected tracks of an event holding these stubs only."""
+    _, tracks, _, _ = builder.trial([stubs])
+    builder.drop()
+    return tracks
+
+
+def track_at(builder, rng, target, weight_index, phi0=None, cot=None, tries=40):
+    """Stubs of a track whose fitted Z0 is exactly target, selected and not saturated."""
+    muon = draw_track(rng)
+    muon["qpt"] = half_column_qpt(rng, weight_index)
+    if phi0 is not None:
+        muon["phi0"] = phi0
+    if cot is not None:
+        muon["cot"] = cot
+    muon["z0"] = target * toysim.Z_LSB
+    for attempt in range(tries):
+        stubs = track_stubs(**muon, parity=int(rng.integers(2)))
+        tracks = alone(builder, stubs)
+        if len(tracks) != 1 or tracks[0]["sat"]:
+            muon = dict(draw_track(rng), qpt=muon["qpt"], z0=target * toysim.Z_LSB)
+            continue
+        miss = tracks[0]["z0"] - target
+        if miss == 0:
+            return stubs, tracks[0]
+        # A step of one LSB can stall on the rounding, so the step is jittered
+        muon["z0"] -= (miss + rng.uniform(-0.4, 0.4)) * toysim.Z_LSB
+    raise CaseError(f"no selected track with Z0 exactly {target} in {tries} tries")
+
+
+def vertex_result(builder, lists):
+    """Selected tracks and the vertex of a trial event; the caller keeps or drops it."""
+    _, tracks, _, _ = builder.trial(lists)
+    return tracks, mtf_vertex.vertex(builder.cfg, tracks)
+
+
+def centre(shift, z0):
+    return ((z0 >> shift) << shift) + (1 << (shift - 1))
+
+
+def spaced_phi0(rng, count):
+    """phi0 values apart by several Hough bins, so the tracks take their own cells."""
+    span = 1.6 * toysim.OWNED_HALF
+    values = [-0.8 * toysim.OWNED_HALF + (index + rng.uniform(0.3, 0.7)) * span / count
+              for index in range(count)]
+    rng.shuffle(values)
+    return values
+
+
+def case_vtx_lone_bin(rng):
+    """One track per event: at the first and last Z0 of a bin, and anywhere in range,
+    with one empty event."""
+    builder = vertex_builder()
+    shift = builder.cfg.vtx_bin_shift
+    targets = []
+    for _ in range(3):
+        bin_index = int(rng.integers(20, 108))
+        low = (bin_index - 64) << shift
+        targets += [low, low + (1 << shift) - 1, int(rng.integers(-3000, 3000))]
+    for index, target in enumerate(targets):
+        stubs, track = track_at(builder, rng, target, int(rng.integers(0, 32)))
+        tracks, found = vertex_result(builder, [stubs])
+        require(found["vtx_z0"] == centre(shift, target) and found["vtx_mask"] == 1,
+                f"lone track at Z0 {target} gives vertex {found}")
+        builder.keep()
+        if index == 4:
+            builder.event([])
+    return builder.stim(), f"lone tracks at Z0 {targets} and one empty event"
+
+
+def case_vtx_two_bins(rng):
+    """Two tracks in adjacent bins: the heavier below, above, equal weights, and the pair
+    at the far edges of the two bins."""
+    builder = vertex_builder()
+    shift = builder.cfg.vtx_bin_shift
+    kinds = []
+    for kind in ["lower", "upper", "equal", "far"] * 2:
+        for _ in range(50):
+            bin_index = int(rng.integers(20, 107))
+            low = (bin_index - 64) << shift
+            if kind == "far":
+                z0s = [low, low + (2 << shift) - 1]
+            else:
+                z0s = [low + int(rng.integers(0, 1 << shift)),
+                       low + (1 << shift) + int(rng.integers(0, 1 << shift))]
+            heavy, light = sorted(rng.choice(19, 2, replace=False) + 1)
+            indices = {"lower": (heavy, light), "upper": (light, heavy)}.get(kind, (heavy, heavy))
+            phis = spaced_phi0(rng, 2)
+            lists = [track_at(builder, rng, z0, int(weight), phi0)[0]
+                     for z0, weight, phi0 in zip(z0s, indices, phis)]
+            tracks, found = vertex_result(builder, lists)
+            weights = {track["z0"] >> shift: builder.cfg.vtx_weight[mtf_vertex.weight_index(track["qpt"])]
+                       for track in tracks}
+            bins = sorted(weights)
+            if len(tracks) != 2 or len(bins) != 2 or bins[1] != bins[0] + 1:
+                builder.drop()
+                continue
+            below, above = weights[bins[0]], weights[bins[1]]
+            wanted = bins[1] if above > below else bins[0]
+            same = {"lower": below > above, "upper": above > below}.get(kind, below == above)
+            if same and found["vtx_valid"] and found["vtx_z0"] >> shift == wanted:
+                builder.keep()
+                kinds.append(kind)
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event of two adjacent bins of kind {kind}")
+    return builder.stim(), "adjacent bins " + ", ".join(kinds)
+
+
+def case_vtx_range_ends(rng, shift):
+    """Lone tracks at the first and last Z0 of the bins and one LSB outside, alone and
+    beside a track in the middle."""
+    builder = vertex_builder([(VTX_SHIFT_ADDR, shift)])
+    low = -64 << shift
+    high = (64 << shift) - 1
+    placed = []
+    for _ in range(2):
+        for target, inside in ((low, True), (high, True), (low - 1, False), (high + 1, False)):
+            stubs, _ = track_at(builder, rng, target, int(rng.integers(0, 32)), cot=0.0)
+            lists = [stubs]
+            _, found = vertex_result(builder, lists)
+            require(bool(found["vtx_valid"]) == inside, f"track at Z0 {target}: {found}")
+            if inside:
+                require(found["vtx_z0"] == centre(shift, target), f"track at Z0 {target}: {found}")
+            builder.keep()
+            if not inside:
+                middle, _ = track_at(builder, rng, int(rng.integers(-200, 200)), 31)
+                _, found = vertex_result(builder, [stubs, middle])
+                require(found["vtx_valid"] and found["vtx_sum"] == builder.cfg.vtx_weight[31],
+                        f"track outside beside one in the middle: {found}")
+                builder.keep()
+            placed.append(target)
+    return builder.stim(), f"shift {shift}, tracks at Z0 {placed}"
+
+
+def case_vtx_equal_windows(rng):
+    """Two clusters of equal weight three or more bins apart, in both sent orders."""
+    builder = vertex_builder()
+    shift = builder.cfg.vtx_bin_shift
+    made = 0
+    for size in (1, 1, 2, 2, 1, 2):
+        for _ in range(50):
+            first = int(rng.integers(10, 60))
+            second = first + int(rng.integers(3, 60))
+            weight = int(rng.integers(1, 20))
+            phis = spaced_phi0(rng, 2 * size)
+            lists = []
+            for cluster, bin_index in enumerate((first, second)):
+                for member in range(size):
+                    z0 = ((bin_index - 64) << shift) + int(rng.integers(0, 1 << shift))
+                    lists.append(track_at(builder, rng, z0, weight, phis[cluster * size + member])[0])
+            tracks, found = vertex_result(builder, lists)
+            bins = mtf_vertex.histogram(builder.cfg, tracks)
+            sums = mtf_vertex.window_sums(bins)
+            if (len(tracks) == 2 * size and bins[first] == bins[second] == max(bins)
+                    and sums[first] == sums[second] == max(sums)
+                    and found["vtx_z0"] == centre(shift, (first - 64) << shift)):
+                builder.keep()
+                made += 1
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event with two equal clusters of {size}")
+    return builder.stim(), f"{made} events with two equal windows"
+
+
+def case_vtx_sat(rng):
+    """A track whose fitted Z0 saturates at +8191 or -8192 and lands in bin 127 or 0 at
+    VTX_BIN_SHIFT 7 with a large weight, beside a selected track of smaller weight."""
+    limit = (1 << (fmt.TRK_Z0_W - 1)) - 1
+    builder = vertex_builder([(VTX_SHIFT_ADDR, 7)],
+                             {mtf_config.SCALARS["z0_win"][0]: 0xFFFF})
+    for index in range(8):
+        side = 1 if index % 2 else -1
+        for _ in range(200):
+            far = {"qpt": half_column_qpt(rng, int(rng.integers(0, 3))),
+                   "phi0": rng.uniform(0.1, 0.45) * toysim.OWNED_HALF * side,
+                   "cot": -side * rng.uniform(0.5, 1.0), "z0": side * rng.uniform(530.0, 600.0)}
+            good = {"qpt": half_column_qpt(rng, int(rng.integers(8, 31))),
+                    "phi0": -rng.uniform(0.3, 0.8) * toysim.OWNED_HALF * side,
+                    "cot": rng.uniform(-0.15, 0.15), "z0": rng.uniform(-200.0, 200.0)}
+            lists = [track_stubs(**far), track_stubs(**good, parity=1)]
+            tracks, found = vertex_result(builder, lists)
+            sat = [track for track in tracks if track["sat"] and abs(track["z0"]) >= limit]
+            plain = [track for track in tracks if not track["sat"]]
+            if len(tracks) != 2 or len(sat) != 1 or len(plain) != 1:
+                builder.drop()
+                continue
+            weights = [builder.cfg.vtx_weight[mtf_vertex.weight_index(track["qpt"])]
+                       for track in (sat[0], plain[0])]
+            if (weights[0] > weights[1] and found["vtx_sum"] == weights[1]
+                    and found["vtx_z0"] == centre(7, plain[0]["z0"])):
+                builder.keep()
+                break
+            builder.drop()
+        else:
+            raise CaseError("no event with a saturated Z0 beside a good track")
+    return builder.stim(), "a saturated Z0 of either sign beside a lighter good track"
+
+
+def case_vtx_one_bin_24(rng):
+    """24 selected tracks in one bin, with every weight 255 and VTX_MIN_SUM 6120, then
+    23 of them and a track of weight 254, whose sum of 6119 is one short."""
+    weights = [255] * fmt.VTX_N_WEIGHT
+    weights[31] = 254
+    builder = vertex_builder(weight_writes(weights) + [(VTX_MIN_SUM_ADDR, fmt.VTX_SUM_MAX)])
+    shift = builder.cfg.vtx_bin_shift
+    for short in (False, True, False):
+        for _ in range(20):
+            # A track is taken only if it adds one candidate and one selected track
+            lists = []
+            tracks = []
+            n_cand = 0
+            wanted = (fmt.N_TRACK - 1) if short else fmt.N_TRACK
+            for muon in spread_tracks(rng, 80, qpt_range=(0.02, 0.3)):
+                muon["z0"] = rng.uniform(0.8, 3.2)
+                muon["cot"] = rng.uniform(-0.1, 0.1)
+                if len(tracks) >= wanted:
+                    muon["qpt"] = math.copysign(rng.uniform(0.9, 0.98), muon["qpt"]) * toysim.QPT_MAX
+                trial = lists + [track_stubs(**muon, parity=int(rng.integers(2)))]
+                ev, found_tracks, _, _ = builder.trial(trial)
+                builder.drop()
+                if (len(found_tracks) == len(tracks) + 1 and ev.n_cand == n_cand + 1
+                        and not ev.cand_ovf and found_tracks[-1]["z0"] >> shift == 0):
+                    lists, tracks, n_cand = trial, found_tracks, ev.n_cand
+                if len(tracks) == fmt.N_TRACK:
+                    break
+            tracks, found = vertex_result(builder, lists)
+            heavy = sum(mtf_vertex.weight_index(track["qpt"]) < 31 for track in tracks)
+            in_bin = sum(track["z0"] >> shift == 0 for track in tracks)
+            if len(tracks) == fmt.N_TRACK and in_bin == fmt.N_TRACK and heavy == wanted:
+                require(found["vtx_sum"] == fmt.VTX_SUM_MAX - short
+                        and found["vtx_valid"] == (not short), f"24 tracks in one bin: {found}")
+                builder.keep()
+                break
+            builder.drop()
+        else:
+            raise CaseError("no event with 24 selected tracks in one bin")
+    return builder.stim(), "24 tracks in one bin, sums 6120, 6119 and 6120"
+
+
 # EXACT COUNTERS
 def counts(stim_path):
     """Counter and STATUS values that the output headers cannot give, from the model.
@@ -739,6 +1007,13 @@ CASES = {
     "kf_saturation": case_kf_saturation,
     "fit_load_phases": case_fit_load_phases,
     "small_fit_load": case_small_fit_load,
+    "vtx_lone_bin": case_vtx_lone_bin,
+    "vtx_two_bins": case_vtx_two_bins,
+    "vtx_range_ends_4": lambda rng: case_vtx_range_ends(rng, 4),
+    "vtx_range_ends_6": lambda rng: case_vtx_range_ends(rng, 6),
+    "vtx_equal_windows": case_vtx_equal_windows,
+    "vtx_sat": case_vtx_sat,
+    "vtx_one_bin_24": case_vtx_one_bin_24,
 }
 
 
