@@ -586,6 +586,25 @@ accuracy:
 	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
 	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
+# VERTEX FIGURES
+# The vertex-mode toy sample at full rate through the bench, checked exactly
+# against the model, then the vertex figures of model/compare.py from the
+# received trailers: 1,000 events of a hard-scatter vertex with 8 tracks, 8
+# pileup tracks and 150 noise stubs. The requirements set no target for them.
+VTX_SAMPLE := build/vertex/sample
+.PHONY: vertex
+vertex: RUN_TIMEOUT := 1800
+vertex: top-build
+	@mkdir -p build/vertex
+	$(PYTHON) model/toysim.py --vertex --events 1000 --seed 31 --vertex-tracks 8 --pileup 8 \
+	  --noise 150 --out $(VTX_SAMPLE).hex
+	$(PYTHON) model/mtf_model.py $(VTX_SAMPLE).hex --out $(VTX_SAMPLE).exp
+	$(PYTHON) model/case_stim.py counts --stim $(VTX_SAMPLE).hex > $(VTX_SAMPLE).cnt
+	@if [ ! -f build/top/build.ok ]; then echo "FAIL vertex (tb_top build failed)"; exit 1; fi; \
+	verdict=$$($(call run_bench,top/vtx_sample,build/vertex/bench.log,build/top/obj/Vtb_top $(SIM_ARGS) +case=vtx_sample +stim=$(VTX_SAMPLE).hex)); \
+	echo "$$verdict"; case "$$verdict" in PASS*) ;; *) exit 1 ;; esac
+	$(PYTHON) model/compare.py $(VTX_SAMPLE).hex $(VTX_SAMPLE)_tracks.out --vertex $(VTX_SAMPLE).vtx
+
 # MUTANTS
 # dv/mutants/run.py runs the deliberate test bugs of dv/mutants/table.rst.
 # Each row is first planted alone in its own copy of rtl/ under

@@ -1116,6 +1116,119 @@ vector generator on 20 runs of 20 overlapping events each.
        timer again
      - Passes in ``make top/slot_unlock``
 
+Vertex
+~~~~~~
+
+The model computes each event's vertex in ``model/mtf_vertex.py`` from the
+selected tracks of the event, that is the ``N_TRACKS`` tracks of its header,
+and places it in the trailer. It follows the section "Vertex" of the
+interface specification step by step: the entry rule, the bin, the weight
+index ``min(31, |QPT| >>> 10)``, the 128 bins and window sums, the tie rule
+(larger centre bin, then lowest window), the ``VTX_MIN_SUM`` test, the bin
+centre and the mask over every selected track in sent order.
+``model/mtf_config.py`` holds the vertex registers with their reset values
+and legal ranges, and the weight table. ``model/tests/test_vertex.py`` checks
+the function on cases worked by hand from the specification (a lone track,
+adjacent bins, equal windows, the range ends at every shift, a saturated
+track, the layer count, zero weights, the window edge and ``VTX_MIN_SUM`` at
+its limits) and the registers' reset values and ranges.
+
+The testbench adds these checks:
+
+- Every trailer must be presented in the later of ``S + D_VTX`` and the
+  cycle after the frame's last track, or after its header when it has no
+  track. A truncated trailer may also wait until the next event is due,
+  because the cut may fall in the idle cycle after a late header.
+- A truncated trailer must carry the vertex fields of the model's trailer of
+  the whole frame, mask bits of the cut tracks included. The bench counts
+  those bits, so ``vtx_trunc`` can require them.
+- An abort trailer must have every bit but ``tlast`` and ``ABORT`` zero, as
+  before, so its vertex fields are zero.
+- ``VTX_CNT`` must equal the number of transferred trailers whose expected
+  ``VTX_VALID`` is set, with the other counters at the end of every case
+  and in the first transfer after ``rst_n`` in the vertex reset cases.
+- The register map of the bench (``dv/tb/tb_pkg.sv``) holds the vertex
+  registers, written independently of the model, so the reset values, the
+  read-back at the end of every case and the refused writes of ``apb_regs``
+  cover them.
+
+The vertex cases are listed below. The crafted ones take exact stubs from
+``model/case_stim.py``, which places each track's fitted ``Z0`` where the
+case needs it and stops unless the model's vertex shows what the case is
+about. The others use the vertex mode of the toy detector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - What it checks
+   * - ``vtx_lone_bin``
+     - One track per event at the first and last ``Z0`` of a bin and
+       elsewhere, and an empty event. The vertex is the track's own bin (V1)
+   * - ``vtx_two_bins``
+     - Two tracks in adjacent bins, the heavier below, above, equal weights,
+       and the two at the far edges of their bins, so one lies outside
+       ``VTX_WIN``
+   * - ``vtx_range_ends_4``, ``vtx_range_ends_6``
+     - ``VTX_BIN_SHIFT`` 4 and 6, lone tracks at ``Z0`` of
+       ``-64 * 2^s`` and ``64 * 2^s - 1``, one LSB outside, and outside
+       beside a track in the middle
+   * - ``vtx_equal_windows``
+     - Two clusters of one or two tracks with equal sums and centre bins,
+       three or more bins apart: the lower window wins
+   * - ``vtx_sat``
+     - ``VTX_BIN_SHIFT`` 7 and ``Z0_WIN`` at 0xFFFF: a heavy track with
+       ``Z0`` saturated at 8191 or -8192 in an end bin beside a lighter good
+       track (V4)
+   * - ``vtx_zero_weights``
+     - Every weight written as 0: no vertex, ``VTX_SUM`` 0
+   * - ``vtx_one_bin_24``
+     - Every weight 255 and ``VTX_MIN_SUM`` 6,120: 24 tracks in one bin sum
+       to 6,120, and a sum of 6,119 gives no vertex (V5)
+   * - ``vtx_shift_4`` to ``vtx_shift_8``
+     - Vertex-mode events at each ``VTX_BIN_SHIFT``
+   * - ``vtx_trunc``
+     - Events of 20 to 24 tracks with ``tready`` low for 16 cycles inside
+       six frames, which are truncated with cut tracks in the mask
+   * - ``vtx_stalled``
+     - ``tready`` low for five slots behind one frame, so frames wait for
+       their trailers over several slots with no drop (V2)
+   * - ``vtx_after_drop``
+     - ``tready`` low for 20 slots, so events are dropped whole and the
+       frames after them carry their own vertex (V2)
+   * - ``vtx_full_rate``
+     - 200 vertex-mode events in consecutive slots, about 22 tracks each,
+       every trailer at its cycle (V3)
+   * - ``vtx_regs``
+     - Writes outside each legal range of ``VTX_BIN_SHIFT``,
+       ``VTX_MIN_LAYERS`` and ``VTX_MIN_SUM``, a write to ``VTX_CNT``, and
+       unaligned and partial writes of the weights, all refused, then the
+       range ends and reserved bits, then events with other vertex settings
+       and weights (V5)
+   * - ``vtx_reset_fill``
+     - ``rst_n`` at ``S + 277`` of event 10, while its histogram is filled:
+       abort trailer, and the vertex registers and ``VTX_CNT`` read as
+       ``rst_n`` rises
+   * - ``vtx_reset_wait``
+     - The same stimulus with ``rst_n`` at ``S + 300``, while the trailer
+       waits for ``S + D_VTX``
+   * - ``vtx_reset_apb``
+     - ``presetn`` in a frame with ``VTX_BIN_SHIFT`` written as 5: the first
+       transfer after it reads the reset value 6
+   * - ``vtx_weights_runs``
+     - 16 events with the reset weights, then a reversed weight table
+       written between the runs and 10 more events
+
+``make vertex`` (outside CI) runs 1,000 vertex-mode events at full rate
+through the bench, checked exactly against the model, and prints the vertex
+figures of ``model/compare.py --vertex`` from the received trailers. The
+toy detector draws one hard-scatter vertex per event at a z0 from a normal
+distribution of 50 mm cut at 200 mm, with 8 tracks from a spectrum falling
+as ``pT^-3`` above 3 GeV/c, and 8 pileup tracks, each from its own z0, falling
+as ``pT^-4``, and 150 noise stubs. The true z0 goes to a side file
+(``<stimulus>.vtx``, one ``<event> <z0 in mm>`` line per event).
+
 Coverage
 --------
 

@@ -1888,6 +1888,7 @@ module tb_top;
         "vtx_stalled",
         "vtx_after_drop",
         "vtx_full_rate",
+        "vtx_sample",
         "vtx_regs"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
@@ -1948,7 +1949,7 @@ module tb_top;
             count++;
         require(count != 0, "put 24 tracks of weight 255 in one bin");
       end
-      "vtx_full_rate":
+      "vtx_full_rate", "vtx_sample":
       require(frames.size() >= VTX_FULL_RATE_EVENTS && vertex_frames(frames, 1'b1) != 0,
               "send vertices at full rate");
       default:
@@ -1966,7 +1967,8 @@ module tb_top;
       error($sformatf("%0d events dropped, longest trailer wait %0d cycles, expected none and two slots",
                       sb.frames_dropped, sb.worst_trailer_wait));
     if (case_name == "vtx_after_drop" && sb.frames_dropped == 0) error("no event dropped whole");
-    if (case_name == "vtx_full_rate" && (sb.frames_dropped != 0 || sb.frames_truncated != 0))
+    if ((case_name == "vtx_full_rate" || case_name == "vtx_sample")
+        && (sb.frames_dropped != 0 || sb.frames_truncated != 0))
       error($sformatf("%0d events dropped, %0d frames truncated at full rate", sb.frames_dropped,
                       sb.frames_truncated));
     if (sb.trailer_checks != sb.frames_received)
