@@ -33,6 +33,8 @@ rtl/mtf_track_sel_popcount.v
 rtl/mtf_track_sel_cmp.v
 rtl/mtf_track_sel_rank.v
 rtl/mtf_track_sel.v
+rtl/mtf_z0_hist_peak.v
+rtl/mtf_z0_hist.v
 rtl/mtf_out.v
 rtl/mtf_regs_stat.v
 rtl/mtf_regs.v

@@ -28,6 +28,8 @@ module mtf_top (
 
   `include "mtf_defs.vh"
 
+  localparam integer VTX_WEIGHTS_W = VTX_N_WEIGHT * VTX_WEIGHT_W;
+
   // PORTS
   input wire clk;
   input wire rst_n;
@@ -96,6 +98,11 @@ module mtf_top (
   wire [     N_LAYER*VAR_W-1:0] cfg_var_z;
   wire [   N_PAIR*INV_DR_W-1:0] cfg_inv_dr;
   wire [   N_MS*MS_ENTRY_W-1:0] cfg_ms;
+  wire [       VTX_SHIFT_W-1:0] cfg_vtx_bin_shift;
+  wire [      VTX_LAYERS_W-1:0] cfg_vtx_min_layers;
+  wire [         VTX_WIN_W-1:0] cfg_vtx_win;
+  wire [         VTX_SUM_W-1:0] cfg_vtx_min_sum;
+  wire [     VTX_WEIGHTS_W-1:0] cfg_vtx_weight;
 
   wire                          geo_req;
   wire                          geo_we;
@@ -195,11 +202,27 @@ module mtf_top (
   wire [             RES_W-1:0] trk_rd_data;
   wire                          trk_release;
 
+  // TRACK_SEL TO Z0_HIST
+  wire                          vtx_ev;
+  wire [             TAG_W-1:0] vtx_ev_tag;
+  wire [           NCAND_W-1:0] vtx_ev_n_tracks;
+  wire [                   1:0] vtx_trk_valid;
+  wire [            2*VT_W-1:0] vtx_trk;
+
+  // Z0_HIST TO OUT
+  wire                          vtx_valid;
+  wire [             TAG_W-1:0] vtx_tag;
+  wire                          vtx_found;
+  wire [          VTX_Z0_W-1:0] vtx_z0;
+  wire [         VTX_SUM_W-1:0] vtx_sum;
+  wire [           N_TRACK-1:0] vtx_mask;
+
   // OUT TO REGS
   wire                          stat_trunc;
   wire                          stat_evt_drop;
   wire                          stat_abort;
   wire                          stat_track_sent;
+  wire                          stat_vtx;
 
   // UNITS
   mtf_link_rx u_link_rx (
@@ -381,25 +404,51 @@ module mtf_top (
   );
 
   mtf_track_sel u_track_sel (
-      .clk            (clk),
-      .rst_n          (dp_rst_n),
-      .s_res_valid    (res_valid),
-      .s_res_data     (res_data),
-      .s_res_tag      (res_tag),
-      .s_kev_valid    (kev_valid),
-      .s_kev_tag      (kev_tag),
-      .s_kev_flags    (kev_flags),
-      .s_kev_nfit     (kev_nfit),
-      .cfg_chi2_cut   (cfg_chi2_cut),
-      .m_sel_valid    (sel_valid),
-      .m_sel_tag      (sel_tag),
-      .m_sel_n_tracks (sel_n_tracks),
-      .m_sel_flags    (sel_flags),
-      .m_sel_track_ovf(sel_track_ovf),
-      .m_sel_sat      (sel_sat),
-      .trk_rd_index   (trk_rd_index),
-      .trk_rd_data    (trk_rd_data),
-      .trk_release    (trk_release)
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .s_res_valid      (res_valid),
+      .s_res_data       (res_data),
+      .s_res_tag        (res_tag),
+      .s_kev_valid      (kev_valid),
+      .s_kev_tag        (kev_tag),
+      .s_kev_flags      (kev_flags),
+      .s_kev_nfit       (kev_nfit),
+      .cfg_chi2_cut     (cfg_chi2_cut),
+      .m_sel_valid      (sel_valid),
+      .m_sel_tag        (sel_tag),
+      .m_sel_n_tracks   (sel_n_tracks),
+      .m_sel_flags      (sel_flags),
+      .m_sel_track_ovf  (sel_track_ovf),
+      .m_sel_sat        (sel_sat),
+      .trk_rd_index     (trk_rd_index),
+      .trk_rd_data      (trk_rd_data),
+      .trk_release      (trk_release),
+      .m_vtx_ev         (vtx_ev),
+      .m_vtx_ev_tag     (vtx_ev_tag),
+      .m_vtx_ev_n_tracks(vtx_ev_n_tracks),
+      .m_vtx_trk_valid  (vtx_trk_valid),
+      .m_vtx_trk        (vtx_trk)
+  );
+
+  mtf_z0_hist u_z0_hist (
+      .clk               (clk),
+      .rst_n             (dp_rst_n),
+      .s_vtx_ev          (vtx_ev),
+      .s_vtx_ev_tag      (vtx_ev_tag),
+      .s_vtx_ev_n_tracks (vtx_ev_n_tracks),
+      .s_vtx_trk_valid   (vtx_trk_valid),
+      .s_vtx_trk         (vtx_trk),
+      .cfg_vtx_bin_shift (cfg_vtx_bin_shift),
+      .cfg_vtx_min_layers(cfg_vtx_min_layers),
+      .cfg_vtx_win       (cfg_vtx_win),
+      .cfg_vtx_min_sum   (cfg_vtx_min_sum),
+      .cfg_vtx_weight    (cfg_vtx_weight),
+      .m_vtx_valid       (vtx_valid),
+      .m_vtx_tag         (vtx_tag),
+      .m_vtx_found       (vtx_found),
+      .m_vtx_z0          (vtx_z0),
+      .m_vtx_sum         (vtx_sum),
+      .m_vtx_mask        (vtx_mask)
   );
 
   mtf_out u_out (
@@ -420,6 +469,12 @@ module mtf_top (
       .s_sel_flags    (sel_flags),
       .s_sel_track_ovf(sel_track_ovf),
       .s_sel_sat      (sel_sat),
+      .s_vtx_valid    (vtx_valid),
+      .s_vtx_tag      (vtx_tag),
+      .s_vtx_found    (vtx_found),
+      .s_vtx_z0       (vtx_z0),
+      .s_vtx_sum      (vtx_sum),
+      .s_vtx_mask     (vtx_mask),
       .trk_rd_index   (trk_rd_index),
       .trk_rd_data    (trk_rd_data),
       .trk_release    (trk_release),
@@ -431,7 +486,8 @@ module mtf_top (
       .stat_trunc     (stat_trunc),
       .stat_evt_drop  (stat_evt_drop),
       .stat_abort     (stat_abort),
-      .stat_track_sent(stat_track_sent)
+      .stat_track_sent(stat_track_sent),
+      .stat_vtx       (stat_vtx)
   );
 
   mtf_regs u_regs (
@@ -466,6 +522,11 @@ module mtf_top (
       .cfg_var_z           (cfg_var_z),
       .cfg_inv_dr          (cfg_inv_dr),
       .cfg_ms              (cfg_ms),
+      .cfg_vtx_bin_shift   (cfg_vtx_bin_shift),
+      .cfg_vtx_min_layers  (cfg_vtx_min_layers),
+      .cfg_vtx_win         (cfg_vtx_win),
+      .cfg_vtx_min_sum     (cfg_vtx_min_sum),
+      .cfg_vtx_weight      (cfg_vtx_weight),
       .geo_req             (geo_req),
       .geo_we              (geo_we),
       .geo_addr            (geo_addr),
@@ -488,7 +549,8 @@ module mtf_top (
       .stat_trunc          (stat_trunc),
       .stat_evt_drop       (stat_evt_drop),
       .stat_abort          (stat_abort),
-      .stat_track_sent     (stat_track_sent)
+      .stat_track_sent     (stat_track_sent),
+      .stat_vtx            (stat_vtx)
   );
 
 endmodule
