@@ -81,6 +81,11 @@ module contract_mtf_track_sel_unit (
   logic m_sel_track_ovf;
   logic m_sel_sat;
   logic [RES_W-1:0] trk_rd_data;
+  logic m_vtx_ev;
+  logic [TAG_W-1:0] m_vtx_ev_tag;
+  logic [NCAND_W-1:0] m_vtx_ev_n_tracks;
+  logic [1:0] m_vtx_trk_valid;
+  logic [2*VT_W-1:0] m_vtx_trk;
 
   // Reset in the first cycle, free afterwards
   logic init_reg = 1'b1;

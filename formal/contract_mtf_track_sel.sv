@@ -1,4 +1,4 @@
-// Event-marker contract of mtf_track_sel: the selection result at a fixed offset from the fit marker.
+// Event-marker contract of mtf_track_sel: the selection result and the vertex marker at a fixed offset from the fit marker.
 
 module mtf_track_sel_contract #(
     parameter bit UNIT_PROOF = 1'b1  // 1: assume the inputs, assert the outputs
@@ -12,7 +12,10 @@ module mtf_track_sel_contract #(
     m_sel_valid,
     m_sel_tag,
     m_sel_n_tracks,
-    m_sel_flags
+    m_sel_flags,
+    m_vtx_ev,
+    m_vtx_ev_tag,
+    m_vtx_ev_n_tracks
 );
 
   `include "mtf_defs.vh"
@@ -32,6 +35,9 @@ module mtf_track_sel_contract #(
   input logic [TAG_W-1:0] m_sel_tag;
   input logic [NCAND_W-1:0] m_sel_n_tracks;
   input logic [EVF_W-1:0] m_sel_flags;
+  input logic m_vtx_ev;
+  input logic [TAG_W-1:0] m_vtx_ev_tag;
+  input logic [NCAND_W-1:0] m_vtx_ev_n_tracks;
 
   // LAST MARKERS IN
   logic [DEPTH-1:0] seen_reg;
@@ -85,17 +91,20 @@ module mtf_track_sel_contract #(
   logic result_due;
   logic result_fields;
   logic result_tracks;
+  logic vertex_fields;
 
   always_comb begin
     result_due = 1'b0;
     result_fields = 1'b1;
     result_tracks = 1'b1;
+    vertex_fields = 1'b1;
     for (int entry = 0; entry < DEPTH; entry++) begin
       if (seen_reg[entry] && age_reg[entry] == AGE_W'(RESULT_DELAY)) begin
         result_due = 1'b1;
         result_fields = m_sel_tag == tag_reg[entry] && m_sel_flags == flags_reg[entry];
         result_tracks = m_sel_n_tracks <= NCAND_W'(N_TRACK) &&
             NFIT_W'(m_sel_n_tracks) <= nfit_reg[entry];
+        vertex_fields = m_vtx_ev_tag == tag_reg[entry] && m_vtx_ev_n_tracks == m_sel_n_tracks;
       end
     end
   end
@@ -107,6 +116,8 @@ module mtf_track_sel_contract #(
     sel_on_time : assert property (@(posedge clk) disable iff (!rst_n) m_sel_valid == result_due);
     sel_fields : assert property (@(posedge clk) disable iff (!rst_n) !m_sel_valid || result_fields);
     sel_tracks : assert property (@(posedge clk) disable iff (!rst_n) !m_sel_valid || result_tracks);
+    vtx_ev_on_time : assert property (@(posedge clk) disable iff (!rst_n) m_vtx_ev == result_due);
+    vtx_ev_fields : assert property (@(posedge clk) disable iff (!rst_n) !m_vtx_ev || vertex_fields);
   end else begin : g_top
     kev_spacing : assert property (@(posedge clk) disable iff (!rst_n) marker_spacing_ok);
     kev_order : assert property (@(posedge clk) disable iff (!rst_n) marker_order_ok);
@@ -114,6 +125,8 @@ module mtf_track_sel_contract #(
     sel_on_time : assume property (@(posedge clk) disable iff (!rst_n) m_sel_valid == result_due);
     sel_fields : assume property (@(posedge clk) disable iff (!rst_n) !m_sel_valid || result_fields);
     sel_tracks : assume property (@(posedge clk) disable iff (!rst_n) !m_sel_valid || result_tracks);
+    vtx_ev_on_time : assume property (@(posedge clk) disable iff (!rst_n) m_vtx_ev == result_due);
+    vtx_ev_fields : assume property (@(posedge clk) disable iff (!rst_n) !m_vtx_ev || vertex_fields);
   end
 
 endmodule

@@ -31,6 +31,7 @@ module event_once_prop (
   localparam integer HEADER_PHASE = HEADER_DELAY % EVENT_PERIOD;
   localparam integer NTRACKS_W = 5;
   localparam integer RECORD_TO_HEADER = D_OUT_F - T_RECORD;  // record to its header
+  localparam integer VTX_AFTER = D_VTX - D_OUT;  // header to the earliest trailer
 
   input logic clk;
   input logic [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
@@ -219,6 +220,7 @@ module event_once_prop (
   logic first_header_reg;
   logic after_reset_reg;  // no beat accepted since reset
   logic [TAG_W-1:0] frame_tag_reg;
+  logic [NTRACKS_W-1:0] frame_tracks_reg;
   logic [NTRACKS_W-1:0] beats_reg;
 
   always_ff @(posedge clk) begin
@@ -240,6 +242,7 @@ module event_once_prop (
       if (header_out) begin
         first_header_reg <= 1'b0;
         frame_tag_reg <= header_tag;
+        frame_tracks_reg <= header_tracks;
         beats_reg <= '0;
       end
       if (track_out) beats_reg <= beats_reg + 1'b1;
@@ -278,9 +281,19 @@ module event_once_prop (
 
   // HEADERS ON THE GRID
   // With tready high since reset, a header leaves only in the cycle due for
-  // some slot, and every frame runs without a gap.
+  // some slot, and every frame runs without a gap, except that its trailer
+  // waits for S + D_VTX, VTX_AFTER cycles after the header.
+  localparam integer SINCE_W = $clog2(VTX_AFTER + 1);
+
   logic ready_reg;
   logic [CYCLE_W-1:0] since_lock_reg;
+  logic [SINCE_W-1:0] since_header_reg;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) since_header_reg <= SINCE_W'(VTX_AFTER);
+    else if (m_axis_tvalid && m_axis_tready && header_out) since_header_reg <= SINCE_W'(1);
+    else if (since_header_reg != SINCE_W'(VTX_AFTER)) since_header_reg <= since_header_reg + 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -300,7 +313,12 @@ module event_once_prop (
                                      since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
   frame_no_gap :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(ready_reg && frame_open_reg && !after_reset_reg) || (track_out || trailer_out));
+      !(ready_reg && frame_open_reg && !after_reset_reg) || (track_out || trailer_out) ||
+      (beats_reg == frame_tracks_reg && since_header_reg != SINCE_W'(VTX_AFTER)));
+  trailer_on_time :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      !(ready_reg && frame_open_reg && !after_reset_reg && beats_reg == frame_tracks_reg &&
+        since_header_reg == SINCE_W'(VTX_AFTER)) || trailer_out);
 
   // TRACKED EVENT
   // The lane 0 header of the tracked slot gives the IDs. Its frame header is
@@ -317,6 +335,10 @@ module event_once_prop (
   logic [NTRACKS_W-1:0] tracks_reg;
   logic early;  // header before the slot centre
   logic own_header;
+  logic [AGE_W-1:0] trailer_after;  // header to trailer
+
+  assign trailer_after = AGE_W'(tracks_reg) + 1'b1 > AGE_W'(VTX_AFTER) ?
+      AGE_W'(tracks_reg) + 1'b1 : AGE_W'(VTX_AFTER);
 
   assign take = header_in[0] && pick && !tracked_reg;
   assign early = locked_reg && phase >= PHASE_W'(WIN_OPEN);
@@ -360,7 +382,7 @@ module event_once_prop (
         age_reg <= due_reg + AGE_W'(tracks_reg)) || track_out);
   trailer_follows :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && ready_reg && age_reg == due_reg + AGE_W'(tracks_reg) + 1'b1) ||
+      !(track_reg && ready_reg && age_reg == due_reg + trailer_after) ||
       (trailer_out && trailer_tag == tag_reg &&
        m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == tracks_reg));
 
@@ -470,7 +492,8 @@ module event_once_prop (
   localparam integer FIRST_CEV = FIRST_FS + T_LIST_DONE - 1;
   localparam integer FIRST_JEV = FIRST_FS + T_JEV;
   localparam integer FIRST_KEV = FIRST_FS + T_FIT_DEADLINE;
-  localparam integer OUT_DEPTH = (RECORD_TO_HEADER + EVENT_PERIOD - 1) / EVENT_PERIOD;
+  localparam integer FIRST_VEV = FIRST_FS + T_VTX_EV;
+  localparam integer OUT_DEPTH = (RECORD_TO_HEADER + VTX_AFTER + EVENT_PERIOD - 1) / EVENT_PERIOD;
   localparam integer SEL_DEPTH = (T_SEL_DONE - T_FIT_DEADLINE + EVENT_PERIOD - 1) / EVENT_PERIOD;
 
   function automatic logic grid_seen(input logic [CYCLE_W-1:0] since, input integer first,
@@ -595,6 +618,17 @@ module event_once_prop (
     end
   end
 
+  always_comb begin
+    if (dp_rst_n) begin
+      inv_grid_vev : assert (
+          u_dut.u_z0_hist_contract.seen_reg[0] == grid_seen(since, FIRST_VEV, 0) &&
+          (!grid_seen(since, FIRST_VEV, 0) ||
+           (9'(u_dut.u_z0_hist_contract.age_reg[0]) == grid_age(phase_reg, FIRST_VEV, 0) &&
+            u_dut.u_z0_hist_contract.tag_reg[0] == grid_tag(phase_reg, slot_reg, FIRST_VEV, 0) &&
+            u_dut.u_z0_hist_contract.n_tracks_reg[0] <= NCAND_W'(N_TRACK))));
+    end
+  end
+
   for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_grid_rec
     always_comb begin
       if (dp_rst_n) begin
@@ -664,14 +698,20 @@ module event_once_prop (
           first_header_reg == u_dut.u_out_contract.first_header_reg &&
           after_reset_reg == u_dut.u_out_contract.after_reset_reg &&
           ready_reg == u_dut.u_out_contract.ready_reg &&
+          (!ready_reg || since_header_reg == u_dut.u_out_contract.since_due_reg) &&
           (first_header_reg || (frame_tag_reg == u_dut.u_out_contract.frame_tag_reg &&
+                                NCAND_W'(frame_tracks_reg) ==
+                                u_dut.u_out_contract.frame_tracks_reg &&
                                 NCAND_W'(beats_reg) == u_dut.u_out_contract.beats_reg)) &&
           (!frame_open_reg || after_reset_reg || !first_header_reg));
       inv_tracked_frame : assert (!(track_reg && ready_reg && age_reg > due_reg &&
-          age_reg <= due_reg + AGE_W'(tracks_reg) + 1'b1) ||
-          (frame_open_reg && frame_tag_reg == tag_reg &&
+          age_reg <= due_reg + trailer_after) ||
+          (frame_open_reg && frame_tag_reg == tag_reg && frame_tracks_reg == tracks_reg &&
            u_dut.u_out_contract.frame_tracks_reg == NCAND_W'(tracks_reg) &&
-           AGE_W'(beats_reg) == age_reg - due_reg - 1'b1));
+           AGE_W'(beats_reg) == (age_reg - due_reg - 1'b1 < AGE_W'(tracks_reg) ?
+                                 age_reg - due_reg - 1'b1 : AGE_W'(tracks_reg)) &&
+           AGE_W'(since_header_reg) == (age_reg - due_reg < AGE_W'(VTX_AFTER) ?
+                                        age_reg - due_reg : AGE_W'(VTX_AFTER))));
     end
   end
 
@@ -819,7 +859,25 @@ bind mtf_top mtf_track_sel_contract #(
     .m_sel_valid   (sel_valid),
     .m_sel_tag     (sel_tag),
     .m_sel_n_tracks(sel_n_tracks),
-    .m_sel_flags   (sel_flags)
+    .m_sel_flags   (sel_flags),
+    .m_vtx_ev      (vtx_ev),
+    .m_vtx_ev_tag  (vtx_ev_tag),
+    .m_vtx_ev_n_tracks(vtx_ev_n_tracks)
+);
+
+bind mtf_top mtf_z0_hist_contract #(
+    .UNIT_PROOF(0)
+) u_z0_hist_contract (
+    .clk              (clk),
+    .rst_n            (dp_rst_n),
+    .s_vtx_ev         (vtx_ev),
+    .s_vtx_ev_tag     (vtx_ev_tag),
+    .s_vtx_ev_n_tracks(vtx_ev_n_tracks),
+    .m_vtx_valid      (vtx_valid),
+    .m_vtx_tag        (vtx_tag),
+    .m_vtx_found      (vtx_found),
+    .m_vtx_z0         (vtx_z0),
+    .m_vtx_mask       (vtx_mask)
 );
 
 bind mtf_top mtf_out_contract #(
@@ -835,6 +893,8 @@ bind mtf_top mtf_out_contract #(
     .s_sel_valid   (sel_valid),
     .s_sel_tag     (sel_tag),
     .s_sel_n_tracks(sel_n_tracks),
+    .s_vtx_valid   (vtx_valid),
+    .s_vtx_tag     (vtx_tag),
     .m_axis_tdata  (m_axis_tdata),
     .m_axis_tuser  (m_axis_tuser),
     .m_axis_tlast  (m_axis_tlast),

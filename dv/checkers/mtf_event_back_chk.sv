@@ -61,16 +61,19 @@ bind mtf_kf mtf_kf_contract #(
 bind mtf_track_sel mtf_track_sel_contract #(
     .UNIT_PROOF(1'b1)
 ) u_mtf_track_sel_contract (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_kev_valid   (s_kev_valid),
-    .s_kev_tag     (s_kev_tag),
-    .s_kev_flags   (s_kev_flags),
-    .s_kev_nfit    (s_kev_nfit),
-    .m_sel_valid   (m_sel_valid),
-    .m_sel_tag     (m_sel_tag),
-    .m_sel_n_tracks(m_sel_n_tracks),
-    .m_sel_flags   (m_sel_flags)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_kev_valid      (s_kev_valid),
+    .s_kev_tag        (s_kev_tag),
+    .s_kev_flags      (s_kev_flags),
+    .s_kev_nfit       (s_kev_nfit),
+    .m_sel_valid      (m_sel_valid),
+    .m_sel_tag        (m_sel_tag),
+    .m_sel_n_tracks   (m_sel_n_tracks),
+    .m_sel_flags      (m_sel_flags),
+    .m_vtx_ev         (m_vtx_ev),
+    .m_vtx_ev_tag     (m_vtx_ev_tag),
+    .m_vtx_ev_n_tracks(m_vtx_ev_n_tracks)
 );
 
 bind mtf_out mtf_out_contract #(
@@ -86,6 +89,8 @@ bind mtf_out mtf_out_contract #(
     .s_sel_valid   (s_sel_valid),
     .s_sel_tag     (s_sel_tag),
     .s_sel_n_tracks(s_sel_n_tracks),
+    .s_vtx_valid   (s_vtx_valid),
+    .s_vtx_tag     (s_vtx_tag),
     .m_axis_tdata  (m_axis_tdata),
     .m_axis_tuser  (m_axis_tuser),
     .m_axis_tlast  (m_axis_tlast),
