@@ -9,7 +9,7 @@ coverage_off -file "*dv/unit/*"
 // range still starts on a default item, since RTL edits move the lines.
 
 // The output state register holds only its three states once out of reset.
-coverage_off -file "*rtl/mtf_out.v" -lines 476-477
+coverage_off -file "*rtl/mtf_out.v" -lines 592-593
 
 // A write to a layer offset without a field ends with pslverr, so write_done
 // never comes with another field value.

@@ -587,6 +587,7 @@ module mtf_formal_event_props (
 
   localparam integer HEADER_DELAY = D_OUT - (L_IN - L_FMT);  // raw start to the header
   localparam integer NTRACKS_W = 5;
+  localparam integer VTX_AFTER = D_VTX - D_OUT;  // header to the earliest trailer
 
   input logic clk;
   input logic rst_n;
@@ -711,8 +712,10 @@ module mtf_formal_event_props (
   // ON TIME AND WITHIN THE BOUND
   // While tready has been high since reset, the header of every released
   // event is on the port exactly HEADER_DELAY cycles after its release, its
-  // tracks follow without a gap and the trailer counts all of them.
+  // tracks follow without a gap and the trailer counts all of them. The
+  // trailer waits for S + D_VTX, VTX_AFTER cycles after the header.
   logic ready_since_reset;
+  int since_header;
   logic [HEADER_DELAY:1] release_hist;
   logic [HEADER_DELAY:1][TAG_W-1:0] release_tag_hist;
 
@@ -720,7 +723,10 @@ module mtf_formal_event_props (
     if (!rst_n) begin
       ready_since_reset <= 1'b1;
       release_hist <= '0;
+      since_header <= VTX_AFTER;
     end else begin
+      if (header_out && m_axis_tready) since_header <= 1;
+      else if (since_header < VTX_AFTER) since_header <= since_header + 1;
       ready_since_reset <= ready_since_reset && m_axis_tready;
       release_hist <= {release_hist[HEADER_DELAY-1:1], raw_start};
     end
@@ -736,7 +742,12 @@ module mtf_formal_event_props (
       ready_since_reset && header_out |-> release_hist[HEADER_DELAY]);
   frame_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ready_since_reset && frame_open |-> track_out || trailer_out);
+      ready_since_reset && frame_open |-> track_out || trailer_out ||
+      (beats == header_tracks && since_header < VTX_AFTER));
+  trailer_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_since_reset && frame_open && beats == header_tracks && since_header == VTX_AFTER
+      |-> trailer_out);
   trailer_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       ready_since_reset && trailer_out |-> beat_sent == header_tracks);
