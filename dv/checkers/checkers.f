@@ -23,3 +23,5 @@ formal/contract_mtf_kf.sv
 formal/contract_mtf_track_sel.sv
 formal/contract_mtf_out.sv
 dv/checkers/mtf_event_back_chk.sv
+formal/contract_mtf_z0_hist.sv
+dv/checkers/mtf_z0_hist_chk.sv
