@@ -1,0 +1,2 @@
++define+MTF_SMALL
+-f dv/unit/z0_hist/z0_hist.f
