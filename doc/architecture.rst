@@ -146,11 +146,17 @@ count from ``S_F``. The constants are in ``rtl/mtf_defs.vh``.
    * - Selection result to out
      - ``T_SEL_DONE``
      - 262
+   * - Vertex event marker, then two tracks per cycle
+     - ``T_VTX_EV``
+     - 262
    * - Output header (``S + D_OUT`` at the port, ``D_OUT = 274``)
      - ``D_OUT_F``
      - 266
    * - Last track, with ``tready`` high
      -
+     - 290
+   * - Vertex record to out
+     - ``T_VTX_DONE``
      - 290
 
 An event's last input trailer comes no earlier than ``S - 16``, from a lane
@@ -379,6 +385,72 @@ The start calendar keeps this rule with these margins:
 The bound checker of track_sel asserts the rule at the fit input
 (``a_no_handoff_write``).
 
+Vertex histogram
+~~~~~~~~~~~~~~~~
+
+mtf_z0_hist takes track_sel's vertex marker at ``S_F + T_VTX_EV`` and the
+event's selected tracks in the 12 cycles after it, two per cycle, and gives
+out the vertex record at ``S_F + T_VTX_DONE``, 28 cycles after the marker.
+The record follows the rules of the interface specification (Vertex). The
+unit holds one event at a time, since the next marker comes 36 cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Registered in cycle
+     - Stage, counted from the marker
+   * - 2 to 13
+     - Input registers, tracks ``2j`` and ``2j + 1`` in cycle ``2 + j``
+   * - 3 to 14
+     - Entry test, bin ``(Z0 >>> s) + 64``, weight, pair merge
+   * - 4 to 15
+     - Bin counts and window sums
+   * - 19 to 25
+     - Seven levels of the peak tree, which reads the windows in cycle 18
+   * - 26
+     - ``VTX_VALID``, ``VTX_SUM`` and ``VTX_Z0``
+   * - 27
+     - Mask window edges ``VTX_Z0 - VTX_WIN`` and ``VTX_Z0 + VTX_WIN``
+   * - 28
+     - Mask compares and the record, ``m_vtx_valid``
+
+Each of the 128 bins holds two 13-bit flops, its count ``H[k]`` and the sum
+``W[k]`` of its window. An entered track adds its weight to the count of its
+bin and to the window sums of that bin and its two neighbours, so the windows
+are complete when the fill ends and the tree starts from flops. When both
+tracks of a cycle fall in one bin, the bin stage moves them into lane 0 with
+the sum of their weights (one 9-bit add). A window that sees both lanes in
+different bins adds that same pair sum. So every flop takes at most one
+13-bit add per cycle and no window stage is needed between the fill and the
+tree. The range test needs no adder either, because ``Z0 >>> s`` lies in -64
+to 63 exactly when its bits from bit 6 up are all equal.
+
+The tree has 127 comparators in seven registered levels. Each node compares
+the 26-bit keys ``{W, H}`` of its two children and takes the right child
+only when its key is larger, so a full tie keeps the lower window. This is
+the tie-break key of the specification: larger window sum, then larger
+centre bin, then lowest window. ``VTX_Z0`` is formed without an adder as
+well. ``k - 64`` is ``k`` with its top bit inverted, and after the shift
+left by ``s`` the half bin is ORed into the zero low bits.
+
+The bins and window sums are cleared at the end of cycle 18, when the tree
+has read them, and by the datapath reset. The next event's first add is in
+cycle 39, and the bound checker asserts that both are zero at every event's
+first add. The tracks' ``Z0`` values enter a shift register of 24 entries,
+two per fill cycle, so that track ``i`` sits at position ``i`` after the
+fill. The tag and ``N_TRACKS`` are held from the marker to the record, and
+the mask clears its bits at ``N_TRACKS`` and above. A 27-bit delay line of
+the marker times every stage, and the datapath reset clears it with the
+input and bin stage valid bits, so an event in flight gives no record.
+
+The weight table, ``VTX_BIN_SHIFT`` and ``VTX_MIN_LAYERS`` are read in the
+bin stage, ``VTX_MIN_SUM`` and ``VTX_BIN_SHIFT`` again in cycle 25 and
+``VTX_WIN`` in cycle 26. A register written while an event is in the unit
+can therefore give a record that mixes the old and new values. The small
+configuration keeps 128 bins and the same stage cycles, with 4 tracks in 2
+fill cycles.
+
 Tie-break keys
 --------------
 
@@ -405,6 +477,8 @@ Tie-break keys
      - Layers, then total chi-square, then fit ID
    * - Track order
      - ``|QPT|``, then fit ID
+   * - Vertex window
+     - Window sum, then centre bin count, then lowest window
 
 Errors
 ------
@@ -476,6 +550,9 @@ Storage
    * - Event records
      - 16 records
      - about 1.6 kbit
+   * - Vertex histogram
+     - 128 bins x 2 x 13 b and a tree of 127 nodes, flops
+     - about 8 kbit
 
 The deskew FIFO is 24 deep instead of 16, because a lane may lead the lane
 that locked the slot timer by up to 8 cycles and then waits up to 17 cycles
