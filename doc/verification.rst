@@ -376,6 +376,41 @@ The bench counts each meeting at the clock edge and fails unless it happened
 exactly once. ``mtf_regs_stat_chk`` asserts the first and the last rule in
 every bench that contains ``mtf_regs``.
 
+Vertex histogram unit bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/z0_hist/tb_z0_hist.sv`` drives ``mtf_z0_hist`` alone as track_sel
+would: a marker every 36 cycles or later, then the event's tracks two per
+cycle, with tags from 0 after each reset. ``dv/unit/z0_hist/gen_vectors.py``
+writes the stimulus and the expected record of every event, which it
+computes from the rules of the interface specification (Vertex) in its own
+few lines of Python, not from the model or the RTL. The bench runs it at the
+start into ``build/unit/<bench>/`` and compares every field of every record
+and its cycle. It runs as ``unit/z0_hist`` and, with ``MTF_SMALL`` and 4
+tracks per event, as ``unit/z0_hist_small``.
+
+The directed events are an empty event, a lone track at every bin shift,
+two adjacent bins with unequal and equal weights, two equal windows apart,
+tracks in bins 0 and 127 and one bin outside at every shift where that
+exists, saturated tracks, too few layers, all weights and a range of weights
+zero, the weight index at its edges, every track in one bin at weight 255
+(a sum of 6,120 at full size), pairs in one, neighbouring and close bins,
+tracks at ``VTX_WIN`` and one past it, ``VTX_MIN_SUM`` just met and just
+missed, and datapath resets one cycle after a marker, in the fill, in the
+last cycle before the record and one cycle too late to stop it. 1,500 random
+events follow, with a new random configuration every 25 events. All but a
+few follow each other every 36 cycles.
+
+``mtf_z0_hist_chk`` is bound into every bench that holds the unit. It checks
+the track handshake, one record per marker at its cycle and tag, the bins
+and window sums empty at every event's first add, every window sum equal to
+its three bins when the tree reads them, and the tree's result against its
+own search of the 128 windows. Its cover points are a win decided by the
+centre bin, one decided by the lowest window, tracks entered in bins 0 and
+127, tracks rejected one bin below and above, a pair in one bin, a record
+with and without a vertex, and a reset during a fill. Both benches hit every
+one of them.
+
 Running
 ~~~~~~~
 
@@ -1872,6 +1907,18 @@ collected entries as done or in the rank stage, the uncollected ones with a
 timer of at least ``FORCE_AT``, and the track counts. The ``mtf_kf``
 contract does not cover the fitted tracks, which ``kf_retire`` proves.
 
+The ``mtf_z0_hist`` contract gives one record per marker, 28 cycles after
+it, with the marker's tag, mask bits clear from the event's ``N_TRACKS`` on,
+and a zero ``VTX_Z0`` and mask when ``VTX_VALID`` is clear. Its proof is a
+k-induction of depth 4 on the small configuration. The harness's ``inv_``
+invariants tie the unit's marker delay line to the age of the contract's
+latest marker, and the unit's tag and track count registers to the marker's
+until the record. The peak tree's outputs are cut, so the histogram and the
+tree are outside the proof, which the bound checker covers in simulation.
+Two deliberate test bugs in a copy of the RTL made the proof fail: the
+record one cycle early (``vtx_on_time``) and every mask bit set
+(``vtx_mask``).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
@@ -1906,6 +1953,9 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
    * - ``contract_mtf_track_sel``
      - PASS
      - 0.4 min
+   * - ``contract_mtf_z0_hist``
+     - PASS
+     - 3 s
    * - ``contract_mtf_out``
      - PASS (all four tasks, reset free)
      - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
