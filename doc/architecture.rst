@@ -537,7 +537,7 @@ Storage
      - 49 kbit
    * - Candidate registers in stub_collect
      - 24 candidates with windows
-     - about 8 kbit
+     - about 7.5 kbit
    * - Candidate lists
      - 2 sets x 24 x 6 x 4 x 58 b, with headers
      - about 67 kbit
@@ -552,7 +552,7 @@ Storage
      - about 1.6 kbit
    * - Vertex histogram
      - 128 bins x 2 x 13 b and a tree of 127 nodes, flops
-     - about 8 kbit
+     - about 7.5 kbit
 
 The deskew FIFO is 24 deep instead of 16, because a lane may lead the lane
 that locked the slot timer by up to 8 cycles and then waits up to 17 cycles
