@@ -376,6 +376,24 @@ The bench counts each meeting at the clock edge and fails unless it happened
 exactly once. ``mtf_regs_stat_chk`` asserts the first and the last rule in
 every bench that contains ``mtf_regs``.
 
+The same bench checks the vertex registers, ``VTX_CNT`` and the scattering
+window against the register table of the interface specification:
+
+- the reset values, with the weight table computed from its formula, and the
+  weights on ``cfg_vtx_weight``,
+- every value of the ``VTX_BIN_SHIFT`` and ``VTX_MIN_LAYERS`` fields and the
+  edges of ``VTX_MIN_SUM``, where a refused write leaves the register as it
+  was,
+- ``VTX_CNT`` under the rules of ``TRACK_CNT`` and after ``presetn``,
+- every ``MS`` entry at its address for the build, read back and compared
+  with ``cfg_ms``, and in the wide build the refused r-z writes.
+
+It is built four times: ``unit/regs``, and ``unit/regs_small``,
+``unit/regs_wide`` and ``unit/regs_wide_small``, whose file lists define
+``MTF_SMALL``, ``MTF_WIDE`` or both. ``mtf_regs_chk`` asserts the legal ranges
+of the vertex registers and the wide r-z refusal, and ``mtf_regs_stat_chk``
+that a ``stat_vtx`` pulse reaches ``VTX_CNT`` two edges later.
+
 Running
 ~~~~~~~
 
@@ -1407,7 +1425,7 @@ input can reach them:
    * - ``mtf_out.v`` 476 to 477
      - The output state register holds only its three states once out of
        reset
-   * - ``mtf_regs.v`` 462 to 463
+   * - ``mtf_regs.v`` 559 to 560
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
    * - ``mtf_kf_recip_table.vh`` 263

@@ -1,6 +1,21 @@
 #ifndef MTF_REGS_H
 #define MTF_REGS_H
 
+/* BUILD
+   Software for the wide build defines MTF_WIDE before it includes this
+   header. The ID register tells the two builds apart. */
+#define MTF_ID_DEFAULT          0x4D544631u
+#define MTF_ID_WIDE             0x4D544657u
+#ifdef MTF_WIDE
+#define MTF_ID_VALUE            MTF_ID_WIDE
+#define MTF_N_COL               64u
+#define MTF_MS_COL_STRIDE       64u
+#else
+#define MTF_ID_VALUE            MTF_ID_DEFAULT
+#define MTF_N_COL               32u
+#define MTF_MS_COL_STRIDE       32u
+#endif
+
 /* REGISTER OFFSETS (bytes from the block base) */
 #define MTF_ID                  0x000u
 #define MTF_CTRL                0x004u
@@ -26,6 +41,7 @@
 #define MTF_TRUNC_CNT           0x068u
 #define MTF_CAND_OVF_CNT        0x06Cu
 #define MTF_LATE_FRAME_CNT      0x070u
+#define MTF_VTX_CNT             0x074u
 #define MTF_LANE_ERR_CNT(i)     (0x080u + 4u * (i))
 
 /* Per-layer constants, layer l from 0 to 5 */
@@ -38,8 +54,23 @@
 /* Layer pair p in the order (0,1), (0,2), ..., (0,5), (1,2), ..., (4,5) */
 #define MTF_INV_DR(p)           (0x200u + 4u * (p))
 
-/* Scattering table: layer l, Hough column c, view v (0 r-phi, 1 r-z) */
-#define MTF_MS(l, c, v)         (0x1000u + 8u * (32u * (l) + (c)) + 4u * (v))
+/* Vertex histogram: weight entry i sits in byte i % 4 of word i / 4 */
+#define MTF_VTX_BIN_SHIFT       0x300u
+#define MTF_VTX_MIN_LAYERS      0x304u
+#define MTF_VTX_WIN             0x308u
+#define MTF_VTX_MIN_SUM         0x30Cu
+#define MTF_VTX_WEIGHT(j)       (0x340u + 4u * (j))
+
+/* Scattering table: layer l, Hough column c, view v (0 r-phi, 1 r-z).
+   The layer stride is 32 columns in the default build and 64 in the wide
+   build, and MTF_MS follows MTF_WIDE. */
+#define MTF_MS_DEFAULT(l, c, v) (0x1000u + 8u * (32u * (l) + (c)) + 4u * (v))
+#define MTF_MS_WIDE(l, c, v)    (0x1000u + 8u * (64u * (l) + (c)) + 4u * (v))
+#ifdef MTF_WIDE
+#define MTF_MS(l, c, v)         MTF_MS_WIDE(l, c, v)
+#else
+#define MTF_MS(l, c, v)         MTF_MS_DEFAULT(l, c, v)
+#endif
 
 /* Geometry window: entry e from 0 to 1023, word w from 0 to 2 */
 #define MTF_GEO(e, w)           (0x4000u + 16u * (e) + 4u * (w))
@@ -48,13 +79,10 @@
 #define MTF_N_LANE              12u
 #define MTF_N_LAYER             6u
 #define MTF_N_PAIR              15u
-#define MTF_N_COL               32u
 #define MTF_N_GEO               1024u
 #define MTF_GEO_BANK_DEPTH      64u
 #define MTF_N_GEO_BANK          16u
-
-/* ID */
-#define MTF_ID_VALUE            0x4D544631u
+#define MTF_VTX_N_WEIGHT        32u
 
 /* CTRL */
 #define MTF_CTRL_EN             (1u << 0)
@@ -128,7 +156,43 @@
 #define MTF_VAR_PHI_MASK            0xFFFFu
 #define MTF_VAR_Z_MASK              0xFFFFu
 #define MTF_INV_DR_MASK             0x3FFFFu
-#define MTF_MS_MASK                 0xFFFFu
+
+/* MS entries. In the wide build the r-phi entry has 18 bits, the r-z entry
+   keeps 16, and a write of an r-z entry with bits 17:16 set is refused. */
+#define MTF_MS_RZ_MASK              0xFFFFu
+#ifdef MTF_WIDE
+#define MTF_MS_RPHI_MASK            0x3FFFFu
+#else
+#define MTF_MS_RPHI_MASK            0xFFFFu
+#endif
+#define MTF_MS_MASK(v)              ((v) == 0u ? MTF_MS_RPHI_MASK : MTF_MS_RZ_MASK)
+
+/* VERTEX HISTOGRAM */
+#define MTF_VTX_BIN_SHIFT_MASK      0xFu
+#define MTF_VTX_BIN_SHIFT_MIN       4u
+#define MTF_VTX_BIN_SHIFT_MAX       8u
+#define MTF_VTX_BIN_SHIFT_RESET     6u
+
+#define MTF_VTX_MIN_LAYERS_MASK     0x7u
+#define MTF_VTX_MIN_LAYERS_MIN      2u
+#define MTF_VTX_MIN_LAYERS_MAX      6u
+#define MTF_VTX_MIN_LAYERS_RESET    4u
+
+#define MTF_VTX_WIN_MASK            0xFFFFu
+#define MTF_VTX_WIN_RESET           96u
+
+#define MTF_VTX_MIN_SUM_MASK        0x1FFFu
+#define MTF_VTX_MIN_SUM_MIN         1u
+#define MTF_VTX_MIN_SUM_MAX         6120u
+#define MTF_VTX_MIN_SUM_RESET       1u
+
+/* Weight entry i, unsigned, indexed by |QPT| in half-column steps */
+#define MTF_VTX_WEIGHT_REG(i)       MTF_VTX_WEIGHT((i) / 4u)
+#define MTF_VTX_WEIGHT_SHIFT(i)     (8u * ((i) % 4u))
+#define MTF_VTX_WEIGHT_MASK         0xFFu
+/* Reset words 0 to 7: round(192 / (2i + 1)), at most 100 */
+#define MTF_VTX_WEIGHT_RESET_WORDS  { 0x1B264064u, 0x0D0F1115u, 0x08090A0Bu, 0x06070708u, \
+                                      0x05050506u, 0x04040405u, 0x03040404u, 0x03030303u }
 
 /* GEOMETRY ENTRY
    Words 0 and 1 are staged, and a write of word 2 commits the entry. */
