@@ -1106,12 +1106,12 @@ the slot schedule, ``D_OUT`` and ``D_VTX`` are those of the default build.
    * - ``MS`` r-phi entry (``v = 0``)
      - ``[15:0]``
      - ``[17:0]``
-   * - ``MS`` r-z entry (``v = 1``)
-     - ``[15:0]``
-     - ``[15:0]``, a write that sets bit 16 or 17 is refused
    * - ``ID``
      - ``0x4D544631``
      - ``0x4D544657``
+   * - ``MS`` r-z entry (``v = 1``)
+     - ``[15:0]``
+     - ``[15:0]``, a write that sets bit 16 or 17 is refused
 
 The wide bend is two's complement in half-strips, like the default one, and
 reaches plus and minus 63 half-strips. The zero bits of the stub beat are

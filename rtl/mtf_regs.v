@@ -294,6 +294,13 @@ module mtf_regs (
       (pwdata[2:0] < HT_THRESH_MIN || pwdata[2:0] > HT_THRESH_MAX) ||
       base_offset == A_MIN_LAYERS[7:0] &&
       (pwdata[2:0] < MIN_LAYERS_MIN || pwdata[2:0] > MIN_LAYERS_MAX));
+  // The wide build refuses a KF_KR above which the r-phi seed can wrap
+`ifdef MTF_WIDE
+  localparam [HT_KR_W-1:0] KF_KR_HIGH = 18'd196607;
+  wire kf_kr_bad = base_offset == A_KF_KR[7:0] && pwdata[HT_KR_W-1:0] > KF_KR_HIGH;
+`else
+  wire kf_kr_bad = 1'b0;
+`endif
   wire [VTX_SHIFT_W-1:0] new_shift = pwdata[VTX_SHIFT_W-1:0];
   wire [VTX_LAYERS_W-1:0] new_layers = pwdata[VTX_LAYERS_W-1:0];
   wire [VTX_SUM_W-1:0] new_sum = pwdata[VTX_SUM_W-1:0];
@@ -306,7 +313,8 @@ module mtf_regs (
       (new_sum == {VTX_SUM_W{1'b0}} || new_sum > VTX_SUM_HIGH));
   // The wide r-z entry keeps 16 bits, and a write that sets bits 17:16 is refused
   wire ms_range_bad = ms_ok && paddr[2] && (pwdata & MS_RZ_CLEAR) != 32'd0;
-  wire range_bad = pwrite && (base_range_bad || vtx_range_bad || ms_range_bad);
+  wire range_bad = pwrite && (base_range_bad || in_base && kf_kr_bad || vtx_range_bad ||
+      ms_range_bad);
   wire access_error = !mapped || pwrite && (pstrb != 4'hF || base_ro) || range_bad;
   // Reads of the table and commits of an entry wait for the table
   wire geo_table = mapped && geo_ok && (!pwrite || geo_word == 2'd2) && !access_error;

@@ -68,7 +68,7 @@ module mtf_regs_chk #(
   a_table_no_error :
   assert property (@(posedge clk) disable iff (!checking) complete && table_access |-> !pslverr);
 
-  // LEGAL RANGES OF THE VERTEX REGISTERS
+  // LEGAL RANGES
   localparam logic [31:0] MS_RZ_HIGH = ((32'd1 << MS_ENTRY_BITS) - 1) & ~32'hFFFF;
   localparam logic [2:0] LAYER_TOP = 3'(LAYERS);
   wire write_done = complete && pwrite;
@@ -82,6 +82,12 @@ module mtf_regs_chk #(
   a_error_vtx_sum :
   assert property (@(posedge clk) disable iff (!checking)
     write_done && paddr == 15'h30C && (pwdata[12:0] == 0 || pwdata[12:0] > 6120) |-> pslverr);
+  // The wide build refuses a KF_KR above 196,607
+`ifdef MTF_WIDE
+  a_error_kf_kr :
+  assert property (@(posedge clk) disable iff (!checking)
+    write_done && paddr == 15'h02C && pwdata[17:0] > 18'd196607 |-> pslverr);
+`endif
   // Only the wide build has bits above the 16-bit r-z entry
   a_error_ms_rz :
   assert property (@(posedge clk) disable iff (!checking)

@@ -1,4 +1,4 @@
-// Unit testbench of mtf_regs: meeting requests, the vertex registers, VTX_CNT and the MS window.
+// Unit testbench of mtf_regs: meeting requests, vertex registers, VTX_CNT, KF_KR and the MS window.
 
 module tb_regs;
 
@@ -267,6 +267,17 @@ module tb_regs;
     apb.write(VTX_BIN_SHIFT + 2, 32'h6, 4'hF, 1'b1);
     expect_read(VTX_WIN, 32'h2345, "after refused writes");
     check_vtx_ports(5, 2, 32'h2345, 1, "after the range checks");
+
+    // KF_KR, which the wide build limits to 196,607
+`ifdef MTF_WIDE
+    expect_taken(REG_KF_KR, 196607, 196607);
+    expect_refused(REG_KF_KR, 196608, 196607);
+    expect_refused(REG_KF_KR, 32'h3_FFFF, 196607);
+    expect_taken(REG_KF_KR, 32'hFFFC_0000 | 4096, 4096);
+`else
+    expect_taken(REG_KF_KR, 32'h3_FFFF, 32'h3_FFFF);
+    expect_taken(REG_KF_KR, 32'hFFFC_0000 | 4096, 4096);
+`endif
 
     // Weight table, entry 4 j + n in byte n of word j
     for (int j = 0; j < WEIGHT_WORDS; j++) begin
