@@ -1111,7 +1111,7 @@ the slot schedule, ``D_OUT`` and ``D_VTX`` are those of the default build.
      - ``0x4D544657``
    * - ``MS`` r-z entry (``v = 1``)
      - ``[15:0]``
-     - ``[15:0]``, a write that sets bit 16 or 17 is refused
+     - ``[15:0]``, so bits 17 and 16 are reserved
 
 The wide bend is two's complement in half-strips, like the default one, and
 reaches plus and minus 63 half-strips. The zero bits of the stub beat are

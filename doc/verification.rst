@@ -386,12 +386,14 @@ window against the register table of the interface specification:
   was,
 - ``VTX_CNT`` under the rules of ``TRACK_CNT`` and after ``presetn``,
 - every ``MS`` entry at its address for the build, read back and compared
-  with ``cfg_ms``, and in the wide build the refused r-z writes.
+  with ``cfg_ms``, with the reserved bits of each view set in some writes,
+- ``KF_KR`` at and above its limit of 196,607 in the wide build.
 
 It is built four times: ``unit/regs``, and ``unit/regs_small``,
 ``unit/regs_wide`` and ``unit/regs_wide_small``, whose file lists define
 ``MTF_SMALL``, ``MTF_WIDE`` or both. ``mtf_regs_chk`` asserts the legal ranges
-of the vertex registers and the wide r-z refusal, and ``mtf_regs_stat_chk``
+of the vertex registers and of the wide ``KF_KR``, and that no r-z entry
+reaches ``cfg_ms`` with more than 16 bits. ``mtf_regs_stat_chk`` asserts
 that a ``stat_vtx`` pulse reaches ``VTX_CNT`` two edges later.
 
 Running
@@ -1425,7 +1427,7 @@ input can reach them:
    * - ``mtf_out.v`` 476 to 477
      - The output state register holds only its three states once out of
        reset
-   * - ``mtf_regs.v`` 567 to 568
+   * - ``mtf_regs.v`` 565 to 566
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
    * - ``mtf_kf_recip_table.vh`` 263

@@ -160,7 +160,8 @@ module mtf_regs (
     32'h1B26_4064  // entries 3 to 0: 27 38 64 100
   };
 
-  // Bits of an MS word above the r-z entry, none in the default build
+  // Bits of an MS word above the r-z entry, none in the default build. They
+  // are reserved in an r-z word, so they read as zero and never reach the engines.
   localparam [31:0] MS_RZ_CLEAR = ((32'd1 << MS_ENTRY_W) - 32'd1) ^ ((32'd1 << MS_RZ_W) - 32'd1);
   localparam [MS_ENTRY_W-1:0] MS_RZ_KEEP = ~MS_RZ_CLEAR[MS_ENTRY_W-1:0];
 
@@ -311,10 +312,7 @@ module mtf_regs (
       (new_layers < VTX_LAYERS_LOW || new_layers > VTX_LAYERS_HIGH) ||
       base_offset == A_VTX_MIN_SUM[7:0] &&
       (new_sum == {VTX_SUM_W{1'b0}} || new_sum > VTX_SUM_HIGH));
-  // The wide r-z entry keeps 16 bits, and a write that sets bits 17:16 is refused
-  wire ms_range_bad = ms_ok && paddr[2] && (pwdata & MS_RZ_CLEAR) != 32'd0;
-  wire range_bad = pwrite && (base_range_bad || in_base && kf_kr_bad || vtx_range_bad ||
-      ms_range_bad);
+  wire range_bad = pwrite && (base_range_bad || in_base && kf_kr_bad || vtx_range_bad);
   wire access_error = !mapped || pwrite && (pstrb != 4'hF || base_ro) || range_bad;
   // Reads of the table and commits of an entry wait for the table
   wire geo_table = mapped && geo_ok && (!pwrite || geo_word == 2'd2) && !access_error;

@@ -136,6 +136,11 @@
 #define MTF_HT_KR_MASK              0x3FFFFu
 #define MTF_KF_KR_SHIFT             0u
 #define MTF_KF_KR_MASK              0x3FFFFu
+#ifdef MTF_WIDE
+#define MTF_KF_KR_MAX               196607u   /* larger writes are refused */
+#else
+#define MTF_KF_KR_MAX               0x3FFFFu
+#endif
 
 /* Bank b owner lane, in BANK_OWNER0 for b < 8 and BANK_OWNER1 otherwise.
    Values 12 to 15 leave the bank unowned. */
@@ -157,8 +162,8 @@
 #define MTF_VAR_Z_MASK              0xFFFFu
 #define MTF_INV_DR_MASK             0x3FFFFu
 
-/* MS entries. In the wide build the r-phi entry has 18 bits, the r-z entry
-   keeps 16, and a write of an r-z entry with bits 17:16 set is refused. */
+/* MS entries. In the wide build the r-phi entry has 18 bits and the r-z
+   entry keeps 16. */
 #define MTF_MS_RZ_MASK              0xFFFFu
 #ifdef MTF_WIDE
 #define MTF_MS_RPHI_MASK            0x3FFFFu

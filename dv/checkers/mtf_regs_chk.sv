@@ -2,7 +2,8 @@
 
 module mtf_regs_chk #(
     parameter integer LAYERS = 6,
-    parameter integer MS_ENTRY_BITS = 16
+    parameter integer MS_ENTRY_BITS = 16,
+    parameter integer MS_ENTRIES = 384
 ) (
     input logic clk,
     input logic presetn,
@@ -19,6 +20,7 @@ module mtf_regs_chk #(
     input logic [3:0] cfg_vtx_bin_shift,
     input logic [2:0] cfg_vtx_min_layers,
     input logic [12:0] cfg_vtx_min_sum,
+    input logic [MS_ENTRIES*MS_ENTRY_BITS-1:0] cfg_ms,
     input logic geo_req,
     input logic geo_we,
     input logic [9:0] geo_addr,
@@ -69,7 +71,6 @@ module mtf_regs_chk #(
   assert property (@(posedge clk) disable iff (!checking) complete && table_access |-> !pslverr);
 
   // LEGAL RANGES
-  localparam logic [31:0] MS_RZ_HIGH = ((32'd1 << MS_ENTRY_BITS) - 1) & ~32'hFFFF;
   localparam logic [2:0] LAYER_TOP = 3'(LAYERS);
   wire write_done = complete && pwrite;
 
@@ -88,10 +89,17 @@ module mtf_regs_chk #(
   assert property (@(posedge clk) disable iff (!checking)
     write_done && paddr == 15'h02C && pwdata[17:0] > 18'd196607 |-> pslverr);
 `endif
-  // Only the wide build has bits above the 16-bit r-z entry
-  a_error_ms_rz :
-  assert property (@(posedge clk) disable iff (!checking)
-    write_done && paddr[14:12] == 3'd1 && paddr[2] && (pwdata & MS_RZ_HIGH) != 0 |-> pslverr);
+
+  // An r-z entry (odd index) reaches the engines with 16 bits in every build
+  logic rz_high;
+  always_comb begin
+    rz_high = 1'b0;
+    for (int i = 1; i < MS_ENTRIES; i += 2)
+      rz_high |= |(32'(cfg_ms[i*MS_ENTRY_BITS+:MS_ENTRY_BITS]) >> 16);
+  end
+
+  a_ms_rz_width :
+  assert property (@(posedge clk) disable iff (!checking) !rz_high);
 
   // The vertex configuration never holds a value outside its range
   a_vtx_legal :
@@ -126,7 +134,8 @@ endmodule
 
 bind mtf_regs mtf_regs_chk #(
     .LAYERS       (N_LAYER),
-    .MS_ENTRY_BITS(MS_ENTRY_W)
+    .MS_ENTRY_BITS(MS_ENTRY_W),
+    .MS_ENTRIES   (N_MS)
 ) u_mtf_regs_chk (
     .clk               (clk),
     .presetn           (presetn),
@@ -143,6 +152,7 @@ bind mtf_regs mtf_regs_chk #(
     .cfg_vtx_bin_shift (cfg_vtx_bin_shift),
     .cfg_vtx_min_layers(cfg_vtx_min_layers),
     .cfg_vtx_min_sum   (cfg_vtx_min_sum),
+    .cfg_ms            (cfg_ms),
     .geo_req           (geo_req),
     .geo_we            (geo_we),
     .geo_addr          (geo_addr),

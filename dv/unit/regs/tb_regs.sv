@@ -355,8 +355,6 @@ module tb_regs;
       for (int c = 0; c < N_COL; c++)
         for (int v = 0; v < 2; v++) begin
           value = ms_value(l, c, v);
-          // Wide r-z writes with bits 17:16 set are refused, so they are cleared here
-          if (v == 1) value[17:16] = 2'b00;
           apb.write(ms_addr(l, c, v), value);
           ms_model[l][c][v] = value & (v == 0 ? MS_RPHI_MASK : MS_RZ_MASK);
         end
@@ -371,16 +369,15 @@ module tb_regs;
     apb.read('h1FFC, data, 1'b1);
     apb.write(ms_addr(1, 1, 0), 32'h1, 4'b0111, 1'b1);
 `ifdef MTF_WIDE
-    apb.write(ms_addr(1, 2, 1), 32'h0001_0000, 4'hF, 1'b1);
-    apb.write(ms_addr(1, 2, 1), 32'h0002_1234, 4'hF, 1'b1);
-    apb.write(ms_addr(N_LAYER - 1, N_COL - 1, 1), 32'h0003_FFFF, 4'hF, 1'b1);
-    // Bits above 17 are reserved in both views and ignored
-    value = 32'hFFFC_ABCD;
-    apb.write(ms_addr(1, 3, 1), value);
-    ms_model[1][3][1] = 32'hABCD;
-    value = 32'hFFFF_FFFF;
-    apb.write(ms_addr(1, 3, 0), value);
+    // Bits 31:16 of an r-z word and 31:18 of an r-phi word are reserved
+    apb.write(ms_addr(1, 2, 1), 32'h0003_1234);
+    ms_model[1][2][1] = 32'h1234;
+    apb.write(ms_addr(N_LAYER - 1, N_COL - 1, 1), 32'hFFFF_FFFF);
+    ms_model[N_LAYER-1][N_COL-1][1] = 32'hFFFF;
+    apb.write(ms_addr(1, 3, 0), 32'hFFFF_FFFF);
     ms_model[1][3][0] = 32'h3_FFFF;
+    apb.write(ms_addr(1, 4, 0), 32'h0002_0001);
+    ms_model[1][4][0] = 32'h2_0001;
 `else
     // The default entries keep 16 bits, and bits 31:16 are ignored
     apb.write(ms_addr(1, 2, 1), 32'h0003_1234);
