@@ -93,6 +93,13 @@ Units and boundaries
      - out
      - Per event the selected track count and flags by ``S_F + T_SEL_DONE``, and
        read access to the event's track set
+   * - track_sel
+     - z0_hist
+     - An event marker with the tag and track count at ``S_F + T_VTX_EV``,
+       then the selected tracks two per cycle in sent order
+   * - z0_hist
+     - out
+     - The vertex record of each event at ``S_F + T_VTX_DONE``
    * - regs
      - all
      - Configuration, geometry table port, scattering table
@@ -158,6 +165,9 @@ count from ``S_F``. The constants are in ``rtl/mtf_defs.vh``.
    * - Vertex record to out
      - ``T_VTX_DONE``
      - 290
+   * - Earliest trailer (``S + D_VTX`` at the port, ``D_VTX = 304``)
+     -
+     - 296
 
 An event's last input trailer comes no earlier than ``S - 16``, from a lane
 that leads the lock by 8 cycles and carries no stub. The last track leaves by
@@ -183,11 +193,11 @@ limit.
      - 72 to 131
      - 2
    * - Track set (collect, select, send)
-     - First fit (215) until the frame sends no more tracks, by 302 at the
-       latest, when the next event becomes due
+     - First fit (215) until the frame ends, at 296 with ``tready`` high and
+       by 302 at the latest, when the next event becomes due
      - 3
-   * - Event record in out
-     - 38 to the trailer
+   * - Event record in out, with its vertex from 290
+     - 38 to the trailer, at 296 or later
      - FIFO of 16
 
 Arithmetic
@@ -385,6 +395,16 @@ The start calendar keeps this rule with these margins:
 The bound checker of track_sel asserts the rule at the fit input
 (``a_no_handoff_write``).
 
+The vertex feed reads the event's ranked set while out may already read it
+for the frame, so it has a read path of its own. Every stored fit also writes
+its ``Z0``, ``QPT``, ``LAYER_MASK`` and ``SAT`` into a narrow copy of the set
+in flops. In the issue cycle of the selection result (``S_F + 261``) the feed
+looks up sent-order indices 0 and 1 in the order map, and the next cycle
+reads the two copies and forms ``|QPT|`` and the layer count, so each pair
+leaves registered two cycles after its lookup. The marker leaves with the
+selection result at ``S_F + T_VTX_EV``. The set is not written while the feed
+reads it, because the next event collects into another set.
+
 Vertex histogram
 ~~~~~~~~~~~~~~~~
 
@@ -450,6 +470,24 @@ bin stage, ``VTX_MIN_SUM`` and ``VTX_BIN_SHIFT`` again in cycle 25 and
 can therefore give a record that mixes the old and new values. The small
 configuration keeps 128 bins and the same stage cycles, with 4 tracks in 2
 fill cycles.
+
+Output
+~~~~~~
+
+out keeps the vertex in each of its 16 event records. A queue of one stored
+flag per arriving event (8 deep, the events between ``T_RECORD`` and
+``T_VTX_DONE``) steers each vertex record into the next record that has none
+or discards it when its event was dropped whole. Tags repeat among the held
+records after a drop, so the tag is only compared by the bound checker.
+
+The trailer waits for ``S + D_VTX``. A counter is loaded with
+``D_VTX - D_OUT`` when an event becomes due (two cycles before its header),
+and a frame that has sent every track ends only when the counter is zero, so
+its trailer is presented at ``S + D_VTX`` at the earliest. A frame cut by the
+next due event ends at once, since that event is due at least a slot later.
+With ``tready`` high every frame has at most 24 tracks, so its trailer leaves
+at exactly ``S + D_VTX`` after up to 5 idle cycles, and its track set is
+released there. An abort trailer has every vertex field zero.
 
 Tie-break keys
 --------------

@@ -2239,6 +2239,45 @@ black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
 
+Vertex path in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vertex path changed four proofs. Their results are in the tables above
+and below.
+
+- ``contract_mtf_track_sel`` also asserts that the vertex marker
+  (``m_vtx_ev``) leaves with the selection result, with its tag and track
+  count.
+- ``contract_mtf_out`` assumes one vertex record per record, 252 cycles
+  after it (``S_F + T_VTX_DONE``), with its tag. Its history now reaches the
+  trailer cycle (258 cycles after the record), so it is 8 records deep
+  instead of 7. A contract counter of the cycles since the newest event
+  reached its header cycle gives the vertex time. With ``tready`` high since
+  reset, a frame may pause only after its last track and until its vertex
+  time (``frame_no_gap``), its trailer comes exactly then
+  (``trailer_on_time``) and never before (``trailer_not_early``). An abort
+  trailer has bits ``[93:40]`` zero. Two invariants tie the unit's wait
+  counter and the contract's counter to the record history
+  (``inv_vtx_wait``, ``inv_since_due``), and the frame steps of the
+  ``timing`` task allow the idle cycles before the trailer.
+- ``out_frames`` feeds the vertex records on the same schedule with free
+  fields. With ``tready`` high the tracked event's trailer is on the port
+  at the later of the cycle after its last track and ``S + D_VTX`` with the
+  vertex fields of its own record, and the port is idle in between.
+- ``event_once`` binds the contract of ``mtf_z0_hist`` between those of
+  ``mtf_track_sel`` and ``mtf_out``, so ten units are black boxes. Its
+  marker history is tied to the slot grid (``inv_grid_vev``), and the out
+  contract's history entries follow the grid up to 8 deep. ``frame_no_gap``
+  allows the wait after the last track, ``trailer_on_time`` is new and the
+  tracked event's trailer is expected at ``S + D_VTX``.
+
+The trailer time under back-pressure, the order of the vertex records among
+held records and after drops, and the agreement of the vertex feed with the
+tracks that out sends are checked in simulation only, by the bound checkers
+of ``mtf_out`` and ``mtf_track_sel`` (``a_trailer_not_early``,
+``a_vertex_into_record``, ``a_vertex_tag_order``, ``a_trailer_has_vertex``,
+``a_vtx_z0`` and its neighbours). No proof covers them.
+
 Slot timer with unlock
 ~~~~~~~~~~~~~~~~~~~~~~
 
