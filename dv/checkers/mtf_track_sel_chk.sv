@@ -127,7 +127,6 @@ module mtf_track_sel_chk (
 
   int vtx_step;  // cycles since the marker, -1 outside a feed
   logic [4:0] vtx_count;
-  int unsigned vtx_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,6 +169,7 @@ module mtf_track_sel_chk (
   // Every vertex track against the beat that out reads at its index. The
   // words of each event wait in send order until out releases its set.
   localparam int RING = 4;  // events from the marker to the release
+  localparam int INDEX_W = $clog2(N_TRACK);
 
   logic [VT_W-1:0] vtx_word[RING][N_TRACK];
   logic [N_TRACK-1:0] vtx_seen[RING];
@@ -177,6 +177,9 @@ module mtf_track_sel_chk (
   int unsigned ring_rd;
   logic read_check_reg;
   logic [VT_W-1:0] read_word_reg;
+  logic [INDEX_W-1:0] read_index;
+
+  assign read_index = trk_rd_index[INDEX_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -186,8 +189,8 @@ module mtf_track_sel_chk (
     end else begin
       int slot;
       read_check_reg <= send_real && ring_wr != ring_rd && int'(trk_rd_index) < N_TRACK &&
-          vtx_seen[ring_rd%RING][trk_rd_index];
-      read_word_reg <= vtx_word[ring_rd%RING][trk_rd_index];
+          vtx_seen[ring_rd%RING][read_index];
+      read_word_reg <= vtx_word[ring_rd%RING][read_index];
       if (read_check_reg) begin
         logic [TRK_QPT_W-1:0] qpt;
         qpt = trk_rd_data[TRK_QPT_LSB+:TRK_QPT_W];
