@@ -1801,10 +1801,10 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - 3.4 to 4.4 min
    * - ``event_once``
      - ``mtf_top`` from the lane and APB ports to the output port, with the
-       nine units of the event path replaced by their contracts (see
-       `Composition of event_once`_), with a reset of ``rst_n`` alone or
-       of both inputs allowed in any cycle after power-up. The 14
-       properties of the old wrapper: headers in tag order (unless
+       ten units of the event path replaced by their contracts (see
+       `Composition of event_once`_ and `Vertex path in the proofs`_), with a
+       reset of ``rst_n`` alone or of both inputs allowed in any cycle after
+       power-up. The 14 properties of the old wrapper: headers in tag order (unless
        ``DROPPED`` is saturated), at most ``N_TRACK`` tracks, frames of a
        header, its tracks and a trailer with ``tlast`` that carries the
        header's tag and counts the tracks sent, and with ``tready`` high
@@ -1817,7 +1817,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.7 min
+     - 1.7 min, 3.3 min with the vertex path (0.9 min of CPU, load near 27)
    * - ``link_rx_relock``
      - ``mtf_link_rx`` with the cut of ``contract_mtf_link_rx``, any lane
        input and any ``CTRL.EN`` and ``CTRL.RELOCK``, reset free after the
@@ -1838,11 +1838,13 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        trailer with ``tlast``, the trailer carries the header's tag and
        counts the tracks sent, and frames never interleave. With ``tready``
        high since reset, every header is on the port in cycle ``S + D_OUT``
-       and not before, and its tracks and trailer follow without a gap.
+       and not before, its tracks follow without a gap, and its trailer
+       follows in the later of the next cycle and ``S + D_VTX`` with its
+       event's vertex.
      - abc bmc3, bmc, depth 272 with ``tready`` high (``ready``) and depth
        240 with any ``tready`` (``stall``)
      - PASS
-     - 5.6 min
+     - 5.6 min, 9.9 min with the vertex path (7.0 min of CPU, load near 27)
 
 The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
 the shared 8-core build machine, one proof after the other, while other jobs
@@ -2085,7 +2087,7 @@ record one cycle early (``vtx_on_time``) and every mask bit set
      - 0.3 min
    * - ``contract_mtf_track_sel``
      - PASS
-     - 0.4 min
+     - 0.4 min, 0.3 min with the vertex marker
    * - ``contract_mtf_z0_hist``
      - PASS
      - 3 s
@@ -2093,7 +2095,10 @@ record one cycle early (``vtx_on_time``) and every mask bit set
      - PASS (all four tasks, reset free)
      - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
        1.5 min, ``timing`` 3.3 min. CPU time 7.5 min for ``order``, at most
-       2.5 min for each of the others
+       2.5 min for each of the others. With the vertex path 10.3 min at a
+       load near 27: ``frame`` 0.7, ``order`` 10.3, ``due`` 3.5, ``timing``
+       8.2 min, and CPU time 4.8 min for ``order``, at most 2.0 min for each
+       of the others
 
 All four tasks of ``mtf_out`` are decided for every reachable state. The
 ``order``, ``due`` and ``timing`` tasks are k-inductions of depth 1. They
