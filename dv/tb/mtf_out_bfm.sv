@@ -18,6 +18,7 @@ module mtf_out_bfm (
   longint unsigned first;
   logic [31:0] random_state;
   int unsigned random_left;
+  int tracks_left;  // tracks of the open frame still to come, from its header
 
   // STALL FIGURES
   int unsigned seed_value;
@@ -70,6 +71,7 @@ module mtf_out_bfm (
     bit random_low;
     if (bench_reset) begin
       pending = 1'b0;
+      tracks_left = 0;
       random_left = 0;
       low_cycles = 0;
       random_low_cycles = 0;
@@ -95,6 +97,8 @@ module mtf_out_bfm (
           $display("TRACE cycle %0d output %s %032h, presented in cycle %0d", cycle, kind(tuser),
                    tdata, first);
         pending = 1'b0;
+        if (tuser == OBEAT_HEADER) tracks_left = int'(tdata[HEAD_N_TRACKS_LSB+:NCAND_W]);
+        else if (tuser == OBEAT_TRACK && tracks_left > 0) tracks_left--;
       end
 
       // NEXT TREADY
@@ -135,11 +139,12 @@ module mtf_out_bfm (
       tvalid |-> tuser != 0 && tlast == (tuser == OBEAT_TRAILER))
   else error($sformatf("m_axis beat with tuser %0d and tlast %0d", tuser, tlast));
 
-  // With tready high the beats of a frame follow on consecutive cycles. A
-  // header sent after its due cycle may have one idle cycle after it.
+  // With tready high the tracks of a frame follow on consecutive cycles. A
+  // header sent after its due cycle may have one idle cycle after it, and
+  // the trailer waits for S + D_VTX, which the scoreboard checks.
   a_no_gap :
   assert property (@(posedge clk) disable iff (checks_off || bench_reset)
-      tvalid && tready && !tlast && tuser != OBEAT_HEADER |=> tvalid)
-  else error("gap inside an output frame");
+      tvalid && tready && tuser == OBEAT_TRACK && tracks_left > 1 |=> tvalid)
+  else error("gap between the tracks of an output frame");
 
 endmodule
