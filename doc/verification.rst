@@ -386,13 +386,50 @@ window against the register table of the interface specification:
   was,
 - ``VTX_CNT`` under the rules of ``TRACK_CNT`` and after ``presetn``,
 - every ``MS`` entry at its address for the build, read back and compared
-  with ``cfg_ms``, and in the wide build the refused r-z writes.
+  with ``cfg_ms``, with the reserved bits of each view set in some writes,
+- ``KF_KR`` at and above its limit of 196,607 in the wide build.
 
 It is built four times: ``unit/regs``, and ``unit/regs_small``,
 ``unit/regs_wide`` and ``unit/regs_wide_small``, whose file lists define
 ``MTF_SMALL``, ``MTF_WIDE`` or both. ``mtf_regs_chk`` asserts the legal ranges
-of the vertex registers and the wide r-z refusal, and ``mtf_regs_stat_chk``
+of the vertex registers and of the wide ``KF_KR``, and that no r-z entry
+reaches ``cfg_ms`` with more than 16 bits. ``mtf_regs_stat_chk`` asserts
 that a ``stat_vtx`` pulse reaches ``VTX_CNT`` two edges later.
+
+Vertex histogram unit bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/z0_hist/tb_z0_hist.sv`` drives ``mtf_z0_hist`` alone as track_sel
+would: a marker every 36 cycles or later, then the event's tracks two per
+cycle, with tags from 0 after each reset. ``dv/unit/z0_hist/gen_vectors.py``
+writes the stimulus and the expected record of every event, which it
+computes from the rules of the interface specification (Vertex) in its own
+few lines of Python, not from the model or the RTL. The bench runs it at the
+start into ``build/unit/<bench>/`` and compares every field of every record
+and its cycle. It runs as ``unit/z0_hist`` and, with ``MTF_SMALL`` and 4
+tracks per event, as ``unit/z0_hist_small``.
+
+The directed events are an empty event, a lone track at every bin shift,
+two adjacent bins with unequal and equal weights, two equal windows apart,
+tracks in bins 0 and 127 and one bin outside at every shift where that
+exists, saturated tracks, too few layers, all weights and a range of weights
+zero, the weight index at its edges, every track in one bin at weight 255
+(a sum of 6,120 at full size), pairs in one, neighbouring and close bins,
+tracks at ``VTX_WIN`` and one past it, ``VTX_MIN_SUM`` just met and just
+missed, and datapath resets one cycle after a marker, in the fill, in the
+last cycle before the record and one cycle too late to stop it. 1,500 random
+events follow, with a new random configuration every 25 events. All but a
+few follow each other every 36 cycles.
+
+``mtf_z0_hist_chk`` is bound into every bench that holds the unit. It checks
+the track handshake, one record per marker at its cycle and tag, the bins
+and window sums empty at every event's first add, every window sum equal to
+its three bins when the tree reads them, and the tree's result against its
+own search of the 128 windows. Its cover points are a win decided by the
+centre bin, one decided by the lowest window, tracks entered in bins 0 and
+127, tracks rejected one bin below and above, a pair in one bin, a record
+with and without a vertex, and a reset during a fill. Both benches hit every
+one of them.
 
 Running
 ~~~~~~~
@@ -1538,7 +1575,7 @@ input can reach them:
    * - ``mtf_out.v`` 476 to 477
      - The output state register holds only its three states once out of
        reset
-   * - ``mtf_regs.v`` 559 to 560
+   * - ``mtf_regs.v`` 565 to 566
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
    * - ``mtf_kf_recip_table.vh`` 263
@@ -2003,6 +2040,18 @@ collected entries as done or in the rank stage, the uncollected ones with a
 timer of at least ``FORCE_AT``, and the track counts. The ``mtf_kf``
 contract does not cover the fitted tracks, which ``kf_retire`` proves.
 
+The ``mtf_z0_hist`` contract gives one record per marker, 28 cycles after
+it, with the marker's tag, mask bits clear from the event's ``N_TRACKS`` on,
+and a zero ``VTX_Z0`` and mask when ``VTX_VALID`` is clear. Its proof is a
+k-induction of depth 4 on the small configuration. The harness's ``inv_``
+invariants tie the unit's marker delay line to the age of the contract's
+latest marker, and the unit's tag and track count registers to the marker's
+until the record. The peak tree's outputs are cut, so the histogram and the
+tree are outside the proof, which the bound checker covers in simulation.
+Two deliberate test bugs in a copy of the RTL made the proof fail: the
+record one cycle early (``vtx_on_time``) and every mask bit set
+(``vtx_mask``).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
@@ -2037,6 +2086,9 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
    * - ``contract_mtf_track_sel``
      - PASS
      - 0.4 min
+   * - ``contract_mtf_z0_hist``
+     - PASS
+     - 3 s
    * - ``contract_mtf_out``
      - PASS (all four tasks, reset free)
      - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
@@ -2186,6 +2238,45 @@ proof end undecided on that invariant within 11 s. The copy is not part of
 black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
+
+Vertex path in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vertex path changed four proofs. Their results are in the tables above
+and below.
+
+- ``contract_mtf_track_sel`` also asserts that the vertex marker
+  (``m_vtx_ev``) leaves with the selection result, with its tag and track
+  count.
+- ``contract_mtf_out`` assumes one vertex record per record, 252 cycles
+  after it (``S_F + T_VTX_DONE``), with its tag. Its history now reaches the
+  trailer cycle (258 cycles after the record), so it is 8 records deep
+  instead of 7. A contract counter of the cycles since the newest event
+  reached its header cycle gives the vertex time. With ``tready`` high since
+  reset, a frame may pause only after its last track and until its vertex
+  time (``frame_no_gap``), its trailer comes exactly then
+  (``trailer_on_time``) and never before (``trailer_not_early``). An abort
+  trailer has bits ``[93:40]`` zero. Two invariants tie the unit's wait
+  counter and the contract's counter to the record history
+  (``inv_vtx_wait``, ``inv_since_due``), and the frame steps of the
+  ``timing`` task allow the idle cycles before the trailer.
+- ``out_frames`` feeds the vertex records on the same schedule with free
+  fields. With ``tready`` high the tracked event's trailer is on the port
+  at the later of the cycle after its last track and ``S + D_VTX`` with the
+  vertex fields of its own record, and the port is idle in between.
+- ``event_once`` binds the contract of ``mtf_z0_hist`` between those of
+  ``mtf_track_sel`` and ``mtf_out``, so ten units are black boxes. Its
+  marker history is tied to the slot grid (``inv_grid_vev``), and the out
+  contract's history entries follow the grid up to 8 deep. ``frame_no_gap``
+  allows the wait after the last track, ``trailer_on_time`` is new and the
+  tracked event's trailer is expected at ``S + D_VTX``.
+
+The trailer time under back-pressure, the order of the vertex records among
+held records and after drops, and the agreement of the vertex feed with the
+tracks that out sends are checked in simulation only, by the bound checkers
+of ``mtf_out`` and ``mtf_track_sel`` (``a_trailer_not_early``,
+``a_vertex_into_record``, ``a_vertex_tag_order``, ``a_trailer_has_vertex``,
+``a_vtx_z0`` and its neighbours). No proof covers them.
 
 Slot timer with unlock
 ~~~~~~~~~~~~~~~~~~~~~~
