@@ -131,7 +131,8 @@ The bench is made of plain SystemVerilog modules and classes:
      - Output sink. ``tready`` is high, random with short stalls from the
        case's seed, or held low by the case. It records every beat with the cycle it
        appeared and the cycle it was accepted, writes the received beats file
-       and asserts the AXI4-Stream rules, including no gap inside a frame.
+       and asserts the AXI4-Stream rules, including no gap between the
+       tracks of a frame.
    * - ``mtf_scoreboard.sv``
      - Compares frames with the expected file and keeps the expected counter
        ranges and ``STATUS`` bits.
@@ -1190,6 +1191,8 @@ its limits) and the registers' reset values and ranges.
 
 The testbench adds these checks:
 
+- The tracks of a frame must follow each other with ``tready`` high, while
+  the trailer may wait after the last track.
 - Every trailer must be presented in the later of ``S + D_VTX`` and the
   cycle after the frame's last track, or after its header when it has no
   track. A truncated trailer may also wait until the next event is due,
