@@ -850,18 +850,18 @@ bind mtf_top mtf_kf_contract #(
 bind mtf_top mtf_track_sel_contract #(
     .UNIT_PROOF(0)
 ) u_track_sel_contract (
-    .clk           (clk),
-    .rst_n         (dp_rst_n),
-    .s_kev_valid   (kev_valid),
-    .s_kev_tag     (kev_tag),
-    .s_kev_flags   (kev_flags),
-    .s_kev_nfit    (kev_nfit),
-    .m_sel_valid   (sel_valid),
-    .m_sel_tag     (sel_tag),
-    .m_sel_n_tracks(sel_n_tracks),
-    .m_sel_flags   (sel_flags),
-    .m_vtx_ev      (vtx_ev),
-    .m_vtx_ev_tag  (vtx_ev_tag),
+    .clk              (clk),
+    .rst_n            (dp_rst_n),
+    .s_kev_valid      (kev_valid),
+    .s_kev_tag        (kev_tag),
+    .s_kev_flags      (kev_flags),
+    .s_kev_nfit       (kev_nfit),
+    .m_sel_valid      (sel_valid),
+    .m_sel_tag        (sel_tag),
+    .m_sel_n_tracks   (sel_n_tracks),
+    .m_sel_flags      (sel_flags),
+    .m_vtx_ev         (vtx_ev),
+    .m_vtx_ev_tag     (vtx_ev_tag),
     .m_vtx_ev_n_tracks(vtx_ev_n_tracks)
 );
 
