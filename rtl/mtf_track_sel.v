@@ -450,7 +450,8 @@ module mtf_track_sel (
   reg [ENTRY_W-1:0] vtx_entry_reg[0:VTX_LANES-1];
   reg [NCAND_W-1:0] vtx_index_reg[0:VTX_LANES-1];
   wire [NCAND_W-1:0] vtx_index[0:VTX_LANES-1];
-  integer vl;
+  integer vh;
+  integer vk;
 
   assign vtx_index[0] = vtx_first;
   assign vtx_index[1] = vtx_first | {{(NCAND_W - 1) {1'b0}}, 1'b1};
@@ -459,17 +460,17 @@ module mtf_track_sel (
     if (!rst_n) begin
       vtx_hit_reg <= {VTX_LANES{1'b0}};
     end else begin
-      for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
-        vtx_hit_reg[vl] <= vtx_look && vtx_real && vtx_index[vl] < vtx_n;
+      for (vh = 0; vh < VTX_LANES; vh = vh + 1) begin
+        vtx_hit_reg[vh] <= vtx_look && vtx_real && vtx_index[vh] < vtx_n;
       end
     end
   end
 
   always @(posedge clk) begin
     vtx_rd_set_reg <= vtx_set;
-    for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
-      vtx_entry_reg[vl] <= map_reg[vtx_set][vtx_index[vl][TRACK_INDEX_W-1:0]];
-      vtx_index_reg[vl] <= vtx_index[vl];
+    for (vk = 0; vk < VTX_LANES; vk = vk + 1) begin
+      vtx_entry_reg[vk] <= map_reg[vtx_set][vtx_index[vk][TRACK_INDEX_W-1:0]];
+      vtx_index_reg[vk] <= vtx_index[vk];
     end
   end
 
@@ -503,6 +504,8 @@ module mtf_track_sel (
   endgenerate
 
   // Outputs
+  integer vo;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       m_vtx_ev <= 1'b0;
@@ -510,9 +513,9 @@ module mtf_track_sel (
       m_vtx_trk <= {(VTX_LANES * VT_W) {1'b0}};
     end else begin
       m_vtx_ev <= issue;
-      for (vl = 0; vl < VTX_LANES; vl = vl + 1) begin
-        m_vtx_trk_valid[vl] <= vtx_hit_reg[vl];
-        m_vtx_trk[vl*VT_W+:VT_W] <= vtx_hit_reg[vl] ? vtx_word[vl*VT_W+:VT_W] : {VT_W{1'b0}};
+      for (vo = 0; vo < VTX_LANES; vo = vo + 1) begin
+        m_vtx_trk_valid[vo] <= vtx_hit_reg[vo];
+        m_vtx_trk[vo*VT_W+:VT_W] <= vtx_hit_reg[vo] ? vtx_word[vo*VT_W+:VT_W] : {VT_W{1'b0}};
       end
     end
   end
