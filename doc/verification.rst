@@ -2279,6 +2279,10 @@ and below.
   allows the wait after the last track, ``trailer_on_time`` is new and the
   tracked event's trailer is expected at ``S + D_VTX``.
 
+A copy of ``mtf_out.v`` whose vertex wait is one cycle short makes the
+``timing`` task of ``contract_mtf_out`` end undecided on ``inv_vtx_wait``
+within seconds. The copy is not part of ``make formal``.
+
 The trailer time under back-pressure, the order of the vertex records among
 held records and after drops, and the agreement of the vertex feed with the
 tracks that out sends are checked in simulation only, by the bound checkers
