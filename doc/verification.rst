@@ -131,7 +131,8 @@ The bench is made of plain SystemVerilog modules and classes:
      - Output sink. ``tready`` is high, random with short stalls from the
        case's seed, or held low by the case. It records every beat with the cycle it
        appeared and the cycle it was accepted, writes the received beats file
-       and asserts the AXI4-Stream rules, including no gap inside a frame.
+       and asserts the AXI4-Stream rules, including no gap between the
+       tracks of a frame.
    * - ``mtf_scoreboard.sv``
      - Compares frames with the expected file and keeps the expected counter
        ranges and ``STATUS`` bits.
@@ -375,6 +376,61 @@ cycle. The expected values are the interface notes' outcomes:
 The bench counts each meeting at the clock edge and fails unless it happened
 exactly once. ``mtf_regs_stat_chk`` asserts the first and the last rule in
 every bench that contains ``mtf_regs``.
+
+The same bench checks the vertex registers, ``VTX_CNT`` and the scattering
+window against the register table of the interface specification:
+
+- the reset values, with the weight table computed from its formula, and the
+  weights on ``cfg_vtx_weight``,
+- every value of the ``VTX_BIN_SHIFT`` and ``VTX_MIN_LAYERS`` fields and the
+  edges of ``VTX_MIN_SUM``, where a refused write leaves the register as it
+  was,
+- ``VTX_CNT`` under the rules of ``TRACK_CNT`` and after ``presetn``,
+- every ``MS`` entry at its address for the build, read back and compared
+  with ``cfg_ms``, with the reserved bits of each view set in some writes,
+- ``KF_KR`` at and above its limit of 196,607 in the wide build.
+
+It is built four times: ``unit/regs``, and ``unit/regs_small``,
+``unit/regs_wide`` and ``unit/regs_wide_small``, whose file lists define
+``MTF_SMALL``, ``MTF_WIDE`` or both. ``mtf_regs_chk`` asserts the legal ranges
+of the vertex registers and of the wide ``KF_KR``, and that no r-z entry
+reaches ``cfg_ms`` with more than 16 bits. ``mtf_regs_stat_chk`` asserts
+that a ``stat_vtx`` pulse reaches ``VTX_CNT`` two edges later.
+
+Vertex histogram unit bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/z0_hist/tb_z0_hist.sv`` drives ``mtf_z0_hist`` alone as track_sel
+would: a marker every 36 cycles or later, then the event's tracks two per
+cycle, with tags from 0 after each reset. ``dv/unit/z0_hist/gen_vectors.py``
+writes the stimulus and the expected record of every event, which it
+computes from the rules of the interface specification (Vertex) in its own
+few lines of Python, not from the model or the RTL. The bench runs it at the
+start into ``build/unit/<bench>/`` and compares every field of every record
+and its cycle. It runs as ``unit/z0_hist`` and, with ``MTF_SMALL`` and 4
+tracks per event, as ``unit/z0_hist_small``.
+
+The directed events are an empty event, a lone track at every bin shift,
+two adjacent bins with unequal and equal weights, two equal windows apart,
+tracks in bins 0 and 127 and one bin outside at every shift where that
+exists, saturated tracks, too few layers, all weights and a range of weights
+zero, the weight index at its edges, every track in one bin at weight 255
+(a sum of 6,120 at full size), pairs in one, neighbouring and close bins,
+tracks at ``VTX_WIN`` and one past it, ``VTX_MIN_SUM`` just met and just
+missed, and datapath resets one cycle after a marker, in the fill, in the
+last cycle before the record and one cycle too late to stop it. 1,500 random
+events follow, with a new random configuration every 25 events. All but a
+few follow each other every 36 cycles.
+
+``mtf_z0_hist_chk`` is bound into every bench that holds the unit. It checks
+the track handshake, one record per marker at its cycle and tag, the bins
+and window sums empty at every event's first add, every window sum equal to
+its three bins when the tree reads them, and the tree's result against its
+own search of the 128 windows. Its cover points are a win decided by the
+centre bin, one decided by the lowest window, tracks entered in bins 0 and
+127, tracks rejected one bin below and above, a pair in one bin, a record
+with and without a vertex, and a reset during a fill. Both benches hit every
+one of them.
 
 Running
 ~~~~~~~
@@ -1116,6 +1172,121 @@ vector generator on 20 runs of 20 overlapping events each.
        timer again
      - Passes in ``make top/slot_unlock``
 
+Vertex
+~~~~~~
+
+The model computes each event's vertex in ``model/mtf_vertex.py`` from the
+selected tracks of the event, that is the ``N_TRACKS`` tracks of its header,
+and places it in the trailer. It follows the section "Vertex" of the
+interface specification step by step: the entry rule, the bin, the weight
+index ``min(31, |QPT| >>> 10)``, the 128 bins and window sums, the tie rule
+(larger centre bin, then lowest window), the ``VTX_MIN_SUM`` test, the bin
+centre and the mask over every selected track in sent order.
+``model/mtf_config.py`` holds the vertex registers with their reset values
+and legal ranges, and the weight table. ``model/tests/test_vertex.py`` checks
+the function on cases worked by hand from the specification (a lone track,
+adjacent bins, equal windows, the range ends at every shift, a saturated
+track, the layer count, zero weights, the window edge and ``VTX_MIN_SUM`` at
+its limits) and the registers' reset values and ranges.
+
+The testbench adds these checks:
+
+- The tracks of a frame must follow each other with ``tready`` high, while
+  the trailer may wait after the last track.
+- Every trailer must be presented in the later of ``S + D_VTX`` and the
+  cycle after the frame's last track, or after its header when it has no
+  track. A truncated trailer may also wait until the next event is due,
+  because the cut may fall in the idle cycle after a late header.
+- A truncated trailer must carry the vertex fields of the model's trailer of
+  the whole frame, mask bits of the cut tracks included. The bench counts
+  those bits, so ``vtx_trunc`` can require them.
+- An abort trailer must have every bit but ``tlast`` and ``ABORT`` zero, as
+  before, so its vertex fields are zero.
+- ``VTX_CNT`` must equal the number of transferred trailers whose expected
+  ``VTX_VALID`` is set, with the other counters at the end of every case
+  and in the first transfer after ``rst_n`` in the vertex reset cases.
+- The register map of the bench (``dv/tb/tb_pkg.sv``) holds the vertex
+  registers, written independently of the model, so the reset values, the
+  read-back at the end of every case and the refused writes of ``apb_regs``
+  cover them.
+
+The vertex cases are listed below. The crafted ones take exact stubs from
+``model/case_stim.py``, which places each track's fitted ``Z0`` where the
+case needs it and stops unless the model's vertex shows what the case is
+about. The others use the vertex mode of the toy detector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - What it checks
+   * - ``vtx_lone_bin``
+     - One track per event at the first and last ``Z0`` of a bin and
+       elsewhere, and an empty event. The vertex is the track's own bin (V1)
+   * - ``vtx_two_bins``
+     - Two tracks in adjacent bins, the heavier below, above, equal weights,
+       and the two at the far edges of their bins, so one lies outside
+       ``VTX_WIN``
+   * - ``vtx_range_ends_4``, ``vtx_range_ends_6``
+     - ``VTX_BIN_SHIFT`` 4 and 6, lone tracks at ``Z0`` of
+       ``-64 * 2^s`` and ``64 * 2^s - 1``, one LSB outside, and outside
+       beside a track in the middle
+   * - ``vtx_equal_windows``
+     - Two clusters of one or two tracks with equal sums and centre bins,
+       three or more bins apart: the lower window wins
+   * - ``vtx_sat``
+     - ``VTX_BIN_SHIFT`` 7 and ``Z0_WIN`` at 0xFFFF: a heavy track with
+       ``Z0`` saturated at 8191 or -8192 in an end bin beside a lighter good
+       track (V4)
+   * - ``vtx_zero_weights``
+     - Every weight written as 0: no vertex, ``VTX_SUM`` 0
+   * - ``vtx_one_bin_24``
+     - Every weight 255 and ``VTX_MIN_SUM`` 6,120: 24 tracks in one bin sum
+       to 6,120, and a sum of 6,119 gives no vertex (V5)
+   * - ``vtx_shift_4`` to ``vtx_shift_8``
+     - Vertex-mode events at each ``VTX_BIN_SHIFT``
+   * - ``vtx_trunc``
+     - Events of 20 to 24 tracks with ``tready`` low for 16 cycles inside
+       six frames, which are truncated with cut tracks in the mask
+   * - ``vtx_stalled``
+     - ``tready`` low for five slots behind one frame, so frames wait for
+       their trailers over several slots with no drop (V2)
+   * - ``vtx_after_drop``
+     - ``tready`` low for 20 slots, so events are dropped whole and the
+       frames after them carry their own vertex (V2)
+   * - ``vtx_full_rate``
+     - 200 vertex-mode events in consecutive slots, about 22 tracks each,
+       every trailer at its cycle (V3)
+   * - ``vtx_regs``
+     - Writes outside each legal range of ``VTX_BIN_SHIFT``,
+       ``VTX_MIN_LAYERS`` and ``VTX_MIN_SUM``, a write to ``VTX_CNT``, and
+       unaligned and partial writes of the weights, all refused, then the
+       range ends and reserved bits, then events with other vertex settings
+       and weights (V5)
+   * - ``vtx_reset_fill``
+     - ``rst_n`` at ``S + 277`` of event 10, while its histogram is filled:
+       abort trailer, and the vertex registers and ``VTX_CNT`` read as
+       ``rst_n`` rises
+   * - ``vtx_reset_wait``
+     - The same stimulus with ``rst_n`` at ``S + 300``, while the trailer
+       waits for ``S + D_VTX``
+   * - ``vtx_reset_apb``
+     - ``presetn`` in a frame with ``VTX_BIN_SHIFT`` written as 5: the first
+       transfer after it reads the reset value 6
+   * - ``vtx_weights_runs``
+     - 16 events with the reset weights, then a reversed weight table
+       written between the runs and 10 more events
+
+``make vertex`` (outside CI) runs 1,000 vertex-mode events at full rate
+through the bench, checked exactly against the model, and prints the vertex
+figures of ``model/compare.py --vertex`` from the received trailers. The
+toy detector draws one hard-scatter vertex per event at a z0 from a normal
+distribution of 50 mm cut at 200 mm, with 8 tracks from a spectrum falling
+as ``pT^-3`` above 3 GeV/c, and 8 pileup tracks, each from its own z0, falling
+as ``pT^-4``, and 150 noise stubs. The true z0 goes to a side file
+(``<stimulus>.vtx``, one ``<event> <z0 in mm>`` line per event).
+
 Coverage
 --------
 
@@ -1407,7 +1578,7 @@ input can reach them:
    * - ``mtf_out.v`` 476 to 477
      - The output state register holds only its three states once out of
        reset
-   * - ``mtf_regs.v`` 462 to 463
+   * - ``mtf_regs.v`` 565 to 566
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
    * - ``mtf_kf_recip_table.vh`` 263
@@ -1633,10 +1804,10 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - 3.4 to 4.4 min
    * - ``event_once``
      - ``mtf_top`` from the lane and APB ports to the output port, with the
-       nine units of the event path replaced by their contracts (see
-       `Composition of event_once`_), with a reset of ``rst_n`` alone or
-       of both inputs allowed in any cycle after power-up. The 14
-       properties of the old wrapper: headers in tag order (unless
+       ten units of the event path replaced by their contracts (see
+       `Composition of event_once`_ and `Vertex path in the proofs`_), with a
+       reset of ``rst_n`` alone or of both inputs allowed in any cycle after
+       power-up. The 14 properties of the old wrapper: headers in tag order (unless
        ``DROPPED`` is saturated), at most ``N_TRACK`` tracks, frames of a
        header, its tracks and a trailer with ``tlast`` that carries the
        header's tag and counts the tracks sent, and with ``tready`` high
@@ -1649,7 +1820,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.7 min
+     - 1.7 min, 3.3 min with the vertex path (0.9 min of CPU, load near 27)
    * - ``link_rx_relock``
      - ``mtf_link_rx`` with the cut of ``contract_mtf_link_rx``, any lane
        input and any ``CTRL.EN`` and ``CTRL.RELOCK``, reset free after the
@@ -1670,11 +1841,13 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        trailer with ``tlast``, the trailer carries the header's tag and
        counts the tracks sent, and frames never interleave. With ``tready``
        high since reset, every header is on the port in cycle ``S + D_OUT``
-       and not before, and its tracks and trailer follow without a gap.
+       and not before, its tracks follow without a gap, and its trailer
+       follows in the later of the next cycle and ``S + D_VTX`` with its
+       event's vertex.
      - abc bmc3, bmc, depth 272 with ``tready`` high (``ready``) and depth
        240 with any ``tready`` (``stall``)
      - PASS
-     - 5.6 min
+     - 5.6 min, 9.9 min with the vertex path (7.0 min of CPU, load near 27)
 
 The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
 the shared 8-core build machine, one proof after the other, while other jobs
@@ -1872,6 +2045,18 @@ collected entries as done or in the rank stage, the uncollected ones with a
 timer of at least ``FORCE_AT``, and the track counts. The ``mtf_kf``
 contract does not cover the fitted tracks, which ``kf_retire`` proves.
 
+The ``mtf_z0_hist`` contract gives one record per marker, 28 cycles after
+it, with the marker's tag, mask bits clear from the event's ``N_TRACKS`` on,
+and a zero ``VTX_Z0`` and mask when ``VTX_VALID`` is clear. Its proof is a
+k-induction of depth 4 on the small configuration. The harness's ``inv_``
+invariants tie the unit's marker delay line to the age of the contract's
+latest marker, and the unit's tag and track count registers to the marker's
+until the record. The peak tree's outputs are cut, so the histogram and the
+tree are outside the proof, which the bound checker covers in simulation.
+Two deliberate test bugs in a copy of the RTL made the proof fail: the
+record one cycle early (``vtx_on_time``) and every mask bit set
+(``vtx_mask``).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
@@ -1905,12 +2090,18 @@ contract does not cover the fitted tracks, which ``kf_retire`` proves.
      - 0.3 min
    * - ``contract_mtf_track_sel``
      - PASS
-     - 0.4 min
+     - 0.4 min, 0.3 min with the vertex marker
+   * - ``contract_mtf_z0_hist``
+     - PASS
+     - 3 s
    * - ``contract_mtf_out``
      - PASS (all four tasks, reset free)
      - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
        1.5 min, ``timing`` 3.3 min. CPU time 7.5 min for ``order``, at most
-       2.5 min for each of the others
+       2.5 min for each of the others. With the vertex path 10.3 min at a
+       load near 27: ``frame`` 0.7, ``order`` 10.3, ``due`` 3.5, ``timing``
+       8.2 min, and CPU time 4.8 min for ``order``, at most 2.0 min for each
+       of the others
 
 All four tasks of ``mtf_out`` are decided for every reachable state. The
 ``order``, ``due`` and ``timing`` tasks are k-inductions of depth 1. They
@@ -2055,6 +2246,49 @@ proof end undecided on that invariant within 11 s. The copy is not part of
 black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
+
+Vertex path in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vertex path changed four proofs. Their results are in the tables above
+and below.
+
+- ``contract_mtf_track_sel`` also asserts that the vertex marker
+  (``m_vtx_ev``) leaves with the selection result, with its tag and track
+  count.
+- ``contract_mtf_out`` assumes one vertex record per record, 252 cycles
+  after it (``S_F + T_VTX_DONE``), with its tag. Its history now reaches the
+  trailer cycle (258 cycles after the record), so it is 8 records deep
+  instead of 7. A contract counter of the cycles since the newest event
+  reached its header cycle gives the vertex time. With ``tready`` high since
+  reset, a frame may pause only after its last track and until its vertex
+  time (``frame_no_gap``), its trailer comes exactly then
+  (``trailer_on_time``) and never before (``trailer_not_early``). An abort
+  trailer has bits ``[93:40]`` zero. Two invariants tie the unit's wait
+  counter and the contract's counter to the record history
+  (``inv_vtx_wait``, ``inv_since_due``), and the frame steps of the
+  ``timing`` task allow the idle cycles before the trailer.
+- ``out_frames`` feeds the vertex records on the same schedule with free
+  fields. With ``tready`` high the tracked event's trailer is on the port
+  at the later of the cycle after its last track and ``S + D_VTX`` with the
+  vertex fields of its own record, and the port is idle in between.
+- ``event_once`` binds the contract of ``mtf_z0_hist`` between those of
+  ``mtf_track_sel`` and ``mtf_out``, so ten units are black boxes. Its
+  marker history is tied to the slot grid (``inv_grid_vev``), and the out
+  contract's history entries follow the grid up to 8 deep. ``frame_no_gap``
+  allows the wait after the last track, ``trailer_on_time`` is new and the
+  tracked event's trailer is expected at ``S + D_VTX``.
+
+A copy of ``mtf_out.v`` whose vertex wait is one cycle short makes the
+``timing`` task of ``contract_mtf_out`` end undecided on ``inv_vtx_wait``
+within seconds. The copy is not part of ``make formal``.
+
+The trailer time under back-pressure, the order of the vertex records among
+held records and after drops, and the agreement of the vertex feed with the
+tracks that out sends are checked in simulation only, by the bound checkers
+of ``mtf_out`` and ``mtf_track_sel`` (``a_trailer_not_early``,
+``a_vertex_into_record``, ``a_vertex_tag_order``, ``a_trailer_has_vertex``,
+``a_vtx_z0`` and its neighbours). No proof covers them.
 
 Slot timer with unlock
 ~~~~~~~~~~~~~~~~~~~~~~

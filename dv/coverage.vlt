@@ -9,11 +9,11 @@ coverage_off -file "*dv/unit/*"
 // range still starts on a default item, since RTL edits move the lines.
 
 // The output state register holds only its three states once out of reset.
-coverage_off -file "*rtl/mtf_out.v" -lines 476-477
+coverage_off -file "*rtl/mtf_out.v" -lines 592-593
 
 // A write to a layer offset without a field ends with pslverr, so write_done
 // never comes with another field value.
-coverage_off -file "*rtl/mtf_regs.v" -lines 472-473
+coverage_off -file "*rtl/mtf_regs.v" -lines 565-566
 
 // The seed table lists all 256 indices.
 coverage_off -file "*rtl/mtf_kf_recip_table.vh" -lines 267
