@@ -1,0 +1,28 @@
+[tasks]
+equal
+cover
+
+[options]
+equal: mode prove
+equal: depth 2
+cover: mode cover
+cover: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DMTF_SMALL --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
+hierarchy -top mutant_m03_miter
+proc
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
+opt_clean
+stat
+
+[files]
+rtl/mtf_defs.vh
+rtl/mtf_ht_array.v
+build/mutants/eqy/M03/gate/mtf_ht_array_gate.v
+dv/mutants/mutant_m03_miter.sv
