@@ -2532,10 +2532,99 @@ recorded.
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
-killed (M14 by ``relock_traffic``), M01, M30, M24 and M11 are proven
-equivalent (M24 in the small configuration only, M11 while ``S >= V - 3``
-holds in every update, below), and M03 and M28 are waived with their reasons in the
-table.
+killed (M14 by ``relock_traffic``), M01, M03, M30, M24 and M11 are proven
+equivalent (M03 and M24 in the small configuration only, M11 while
+``S >= V - 3`` holds in every update, below), and M28 is waived with its
+reason in the table.
+
+M03 (``mtf_ht_array``, the page select of every stage resets to page 1
+instead of page 0) survives ``unit/ht``. A stage writes its event marker and
+votes into the page that its select names, and in every cycle after a reset
+the select takes the page that the stage before it held. After a reset the
+selects of the product and the mutant therefore differ in a stage only until
+the first event reaches it, and while they differ the stage holds no event
+marker and no active lane, so neither of its pages changes. eqy could not
+show this, because the register's next state does differ.
+
+``dv/mutants/M03.sby`` (``mutants/sby/M03``) proves the mutant equivalent at
+the outputs of ``mtf_ht_array`` with a miter
+(``dv/mutants/mutant_m03_miter.sv``). It holds the product module and the
+mutant, planted by ``run.py`` in ``build/mutants/eqy/M03/`` and renamed
+``mtf_ht_array_gate``, on the same inputs. Both copies start from one
+arbitrary state, because the cells have no reset, so two copies of the
+product started in different states would already differ at ``rd_lower``.
+The first cycle is a reset and ``rst_n`` is free after it. The miter asserts
+that the five outputs are equal in every cycle, and beside them the
+invariants that make the proof inductive, in every cycle after the first:
+
+- the input register and the read selects of the two copies are equal,
+- in every stage the event marker, the active lanes, the window and bin
+  registers, the running sums and both pages are equal,
+- the page selects of a stage are equal, or the stage holds no event marker
+  and no active lane.
+
+The relation is inductive in one step, and both proof tasks run k-induction
+of depth 2. The equivalence holds at the boundary of ``mtf_ht_array`` itself,
+so ``mtf_ht`` was not needed. Three cover points show that the selects of the
+last stage differ after a reset, that the first event after that reset then
+votes into the stage, and that a read returns set cells. We checked that the
+invariants carry the proof. Without the second choice of the last one the
+base case fails one cycle after the reset, and with an idle stage defined by
+the event marker alone the induction step fails on the cells. Without the
+shared start state the outputs differ in the first cycle, and with M02
+planted in the gate instead of M03 the proof fails as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 24 10 12
+
+   * - Proof, task
+     - Checks
+     - Engine, mode, depth
+     - Result
+     - Run time
+   * - ``M03``, ``small``
+     - Outputs and invariants in ``MTF_SMALL`` (2 column pairs, 2 lanes,
+       8 bins)
+     - smtbmc yices, prove, k-induction depth 2
+     - PASS
+     - 6 s
+   * - ``M03``, ``small_wide``
+     - The same with ``MTF_SMALL`` and ``MTF_WIDE`` (4 column pairs)
+     - smtbmc yices, prove, k-induction depth 2
+     - PASS
+     - 16 s
+   * - ``M03``, ``cover``
+     - The three cover points in ``MTF_SMALL``
+     - smtbmc yices, cover, depth 8
+     - PASS
+     - 3 s
+
+The run times are those that SBY reports in one run of ``make
+mutants/sby/M03`` with the three tasks side by side, under a load average of
+about 22. The target took 18 s of wall time.
+
+The full-size module is not proven. Its 16 column pairs hold 49,152 cells in
+each copy, and no attempt decided the induction step. Each ran under a load
+average of 20 to 25:
+
+- The same miter at full size. Neither the base case nor the induction step
+  had finished with yices after 9 minutes.
+- The registers that the two copies share merged by ``opt -full``, which is
+  sound with a shared start state. With yices again neither step finished in
+  9 minutes. bitwuzla passed the base case in 10 s, and its induction step
+  had not finished after 5 minutes.
+- In addition the votes cut to free values that are zero for an inactive
+  lane, which leaves 1,493 cells. bitwuzla passed the base case in 90 s,
+  and its induction step had not finished after 8 minutes. yices finished
+  neither step in 5 minutes.
+
+The time grows quickly with the array, from 6 s for 2 column pairs to 16 s
+for 4. The argument itself does not depend on the size. The invariants are
+written over the module's generate loops and are the same at every size. A
+cell's update depends only on the event marker and the select of its stage
+and on the active bit of its lane, so the number of lanes and bins does not
+enter it, and the chain of stages is proven for 2 and for 4 column pairs.
 
 M11 (``shift_clamp`` of ``rtl/mtf_kf_update_func.vh``, sign of the clamp
 when a left shift overflows) survives every test. ``unit/kf`` with its

@@ -1,10 +1,14 @@
+# The proof runs in the small configuration (MTF_SMALL), with 2 and with 4
+# column pairs. At full size neither yices nor bitwuzla finished the
+# induction step of the same miter in 5 minutes.
 [tasks]
-equal
+small
+small_wide
 cover
 
 [options]
-equal: mode prove
-equal: depth 2
+~cover: mode prove
+~cover: depth 2
 cover: mode cover
 cover: depth 8
 
@@ -12,7 +16,8 @@ cover: depth 8
 smtbmc yices
 
 [script]
-read_slang -DMTF_SMALL --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
+~small_wide: read_slang -DMTF_SMALL --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
+small_wide: read_slang -DMTF_SMALL -DMTF_WIDE --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
 hierarchy -top mutant_m03_miter
 proc
 opt_clean

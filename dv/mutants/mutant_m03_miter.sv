@@ -102,9 +102,13 @@ module mutant_m03_miter (
       product.in_inc_reg == mutant.in_inc_reg && product.in_col_lo_reg == mutant.in_col_lo_reg &&
       product.in_col_hi_reg == mutant.in_col_hi_reg;
 
-  always_comb
-    if (init_reg) assume (input_equal);
-    else assert (input_equal);
+  always_comb begin
+    if (init_reg) begin
+      assume (input_equal);
+    end else begin
+      assert (input_equal);
+    end
+  end
 
   // STAGES
   // A page select may differ only while its stage carries no event marker and no active lane,
