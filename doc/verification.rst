@@ -2539,7 +2539,7 @@ reason in the table.
 
 M03 (``mtf_ht_array``, the page select of every stage resets to page 1
 instead of page 0) survives ``unit/ht``. A stage writes its event marker and
-votes into the page that its select names, and in every cycle after a reset
+votes into the page that its select names, and in every cycle outside reset
 the select takes the page that the stage before it held. After a reset the
 selects of the product and the mutant therefore differ in a stage only until
 the first event reaches it, and while they differ the stage holds no event
@@ -2563,8 +2563,8 @@ invariants that make the proof inductive, in every cycle after the first:
 - the page selects of a stage are equal, or the stage holds no event marker
   and no active lane.
 
-The relation is inductive in one step, and both proof tasks run k-induction
-of depth 2. The equivalence holds at the boundary of ``mtf_ht_array`` itself,
+The relation is inductive in one step (a trial of depth 1 passed in both
+configurations), and both proof tasks run k-induction of depth 2. The equivalence holds at the boundary of ``mtf_ht_array`` itself,
 so ``mtf_ht`` was not needed. Three cover points show that the selects of the
 last stage differ after a reset, that the first event after that reset then
 votes into the stage, and that a read returns set cells. We checked that the
