@@ -2613,7 +2613,8 @@ average of 20 to 25:
 - The registers that the two copies share merged by ``opt -full``, which is
   sound with a shared start state. With yices again neither step finished in
   9 minutes. bitwuzla passed the base case in 10 s, and its induction step
-  had not finished after 5 minutes.
+  had not finished after 5 minutes, nor after 23 minutes in a second run,
+  which is past the 20-minute limit of a proof in CI.
 - In addition the votes cut to free values that are zero for an inactive
   lane, which leaves 1,493 cells. bitwuzla passed the base case in 90 s,
   and its induction step had not finished after 8 minutes. yices finished
