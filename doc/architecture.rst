@@ -211,6 +211,21 @@ of the entry is set. The formatted stub holds ``col_lo`` and ``col_hi``
 clamped to 0 to 31, so they carry no meaning when ``win_valid`` is clear. The
 toy detector chooses tables for which phi and z never wrap.
 
+In the wide build (``MTF_WIDE``) link_rx passes bits ``[38:0]`` of the stub
+beat to stub_fmt instead of ``[31:0]``, and ``bend`` is the 7-bit field
+``[38:32]``, from -63 to 63 half-strips. Bits ``[4:0]`` are not read. The
+window is centred on column 32 and clamped to the 64 columns::
+
+   u   = bend * BSCALE                              (17 bits, 1/64 column)
+   lo  = (2048 + u - BEND_WIN[l]) >>> 6
+   hi  = (2048 + u + BEND_WIN[l]) >>> 6
+   col_lo = max(lo, 0),  col_hi = min(hi, 63),  win_valid = col_lo <= col_hi
+
+The formatted stub holds 6-bit column fields, clamped to 0 to 63. phi, z, r
+and ``inc`` are those above. Every size follows the same rule with
+``64 N_COL / 2`` as the centre and ``N_COL - 1`` as the top column, so the
+small wide configuration (8 columns) uses 256 and 7.
+
 Hough transform
 ~~~~~~~~~~~~~~~
 
@@ -261,6 +276,10 @@ Matches are appended to the candidate's list for layer ``l`` in replay order:
 slot first, and within a slot the lower lane first. A list keeps its first 4
 stubs. Every further match is refused and counted (``LIST_FULL``). A list
 stub carries ``{lane - 2l, slot}``, phi, r and z.
+
+In the wide build the column of the candidate record, of the formatted
+stub's window and of the fit job is 6 bits wide, and so is every column
+compare. The 12 x 24 compares per cycle do not change.
 
 r-z filter
 ~~~~~~~~~~
@@ -866,6 +885,118 @@ saturated in any update, or when ``QPT``, ``PHI0``, ``COT`` or ``Z0``
 saturated. A chi-square field at 255 is a large chi-square, not a numeric
 failure, and does not set ``SAT``. ``LAYER_MASK``, ``STUB_REF`` and
 ``FIT_ID`` come from the job.
+
+Wide build
+~~~~~~~~~~
+
+The wide build keeps the Kalman units of the default build: ``x1`` of r-phi
+is still ``-K (q/pT) / 2^12`` with q/pT in 1/4096 column, and every format of
+the table above keeps its width. A job's column ``c`` runs from 0 to 63, so
+the seed, the scattering lookup, the variance and the ``QPT`` rounding
+change as follows. Everything not listed is as in the default build.
+
+The engine uses ``K = min(max(KF_KR, 4096), 196607)``. The register's legal
+range is 0 to 196,607 (``KF_KR_MAX``), and regs refuses a larger write, so
+the upper clamp matters only for a unit bench that drives ``cfg_kf_kr``
+directly. The limit keeps the seed inside its 24-bit fields. The r-phi seed
+``x2`` adds ``round(r_ref * x1, 16)`` to a bin offset of up to
+``+-2,064,384``. With ``c`` at 0 or 63 and ``r_ref`` up to 65,535 the sum
+stays inside 24 bits exactly for ``K <= 200,772``. In the default build
+``|x1| <= 31 K / 2`` and every 18-bit ``K`` fits. At the limit ``x1`` has
+room for plus or minus 42 columns during the updates. The toy detector's
+``K`` is 72,095.
+
+Seed, with ``b`` and ``r_ref`` as before::
+
+   r-phi:  x1 = round((63 - 2c) * K, 1)
+           x2 = 65536 (b - 32) + 32768 + round(r_ref * x1, 16)
+
+The column term is ``N_COL - 1 - 2c`` at every size, 7 in the small wide
+configuration. The product ``(63 - 2c) K`` stays below ``2^24`` for any
+18-bit ``K``, so it keeps its 25 bits.
+
+The scattering table holds 6 x 64 x 2 entries. In the engine's flat table
+entry ``(l, c, v)`` is number ``(l N_COL + c) 2 + v`` of ``N_MS``, each 18
+bits wide (``MS_ENTRY_W``). The r-phi entry uses all 18 bits and the r-z
+entry its low 16. The variances of a stub are::
+
+   Vr_phi = min(max(VAR_PHI[l] + MS[l][c][0], 1), 2^18 - 1)
+   Vr_z   = max(VAR_Z[l] + MS[l][c][1][15:0], 1)
+
+Both are carried in 18 bits (``KF_VR_W``). The upper clamp keeps
+``fl(P) * Vr`` and ``f(D) * Vr`` at one 17 x 18 multiply each. It is far
+above the toy detector's largest r-phi sum, 191,023 for layer 5 in an edge
+column. ``V = Vr * 2^s`` stays below ``2^26`` in r-phi and ``2^28`` in r-z,
+inside its 28 bits.
+
+Track fields::
+
+   QPT = sat_17(round(x1_rphi * (-yK), LK + 7))
+
+with an LSB of 1/1024 column, so the field covers plus or minus 64 columns.
+The engine rounds at bit 24 instead of bit 23, with the same scaled ``-yK``.
+A 1.5 GeV/c track at the array edge has ``|QPT|`` near 32,768 and its
+``SAT`` clear. The other fields are those of the default build.
+
+.. list-table:: Widths that change in the wide build
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Quantity
+     - Default
+     - Wide
+     - Checked by
+   * - Raw stub, link_rx to stub_fmt
+     - 32
+     - 39
+     - format
+   * - Bend, ``u``, bend window sum
+     - 5, 15, 17
+     - 7, 17, 19
+     - analysis
+   * - Column (formatted stub, candidate record, job)
+     - 5
+     - 6
+     - format
+   * - Seed column term ``N_COL - 1 - 2c``
+     - 7
+     - 8
+     - analysis
+   * - ``MS`` entry
+     - 16
+     - 18
+     - analysis, table count
+   * - ``Vr``, both views
+     - 17
+     - 18
+     - analysis, table count
+   * - ``fl(P) * Vr``, ``f(D) * Vr``
+     - 34
+     - 35
+     - analysis
+   * - ``QPT`` rounding bit in the engine
+     - 23
+     - 24
+     - analysis
+
+We checked the ranges by analysis over the full register and format ranges,
+and the scattering entries by computing the toy detector's table at 64
+columns with ``model/kf_tables.py``: 60 of the 768 r-phi entries exceed
+65,535 and the largest is 190,971.
+
+The error budget matters most at 1.5 GeV/c, where scattering and curvature
+are largest. Scattering raises ``V`` up to about ``2^25.5`` in r-phi. ``S``
+stays below ``2^34`` because ``P22 < 2^32``, and the bound on the rise of
+``D`` needs only ``S >= V - 3`` and ``V >= 256``, so ``e(N) <= 46`` and the
+shift bound of ``shift_clamp`` hold as in the default build. Curvature gives
+``|x1|`` up to about 33 K, 2.4 million for the toy detector, against the
+limit of 8.4 million, and a bend of about 19 bins at the outer layer, so
+stub phi, ``x2`` and ``res`` stay well inside their widths. The coarser
+``QPT`` LSB doubles the beat-field rounding to 0.29 LSB of 1/1024 column,
+that is 0.58 of the default LSB, against a resolution of 27 default LSB
+above 30 GeV/c and a far larger one at 1.5 GeV/c. These figures are from
+analysis. The accuracy of the wide build against the double fit from 1.5 to
+100 GeV/c has not been measured yet.
 
 Pipeline
 ~~~~~~~~

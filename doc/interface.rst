@@ -1106,6 +1106,9 @@ the slot schedule, ``D_OUT`` and ``D_VTX`` are those of the default build.
    * - ``MS`` r-phi entry (``v = 0``)
      - ``[15:0]``
      - ``[17:0]``
+   * - ``KF_KR`` legal range
+     - 0 to 262,143
+     - 0 to 196,607
    * - ``ID``
      - ``0x4D544631``
      - ``0x4D544657``
@@ -1114,7 +1117,9 @@ The wide bend is two's complement in half-strips, like the default one, and
 reaches plus and minus 63 half-strips. The zero bits of the stub beat are
 covered by the CRC and not checked. The ``QPT`` field keeps its 17 bits and
 position, so it covers plus and minus 64 columns. The vertex weights keep the
-physical meaning of their index. In the small wide configuration the
+physical meaning of their index. A write of ``KF_KR`` above 196,607 is
+refused with ``pslverr``, because a larger value can wrap the r-phi seed of
+the fit, and the same limit holds in the small wide configuration. In the small wide configuration the
 scattering table keeps the stride of 64 columns per layer, of which columns
 0 to 7 are mapped.
 
