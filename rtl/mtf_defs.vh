@@ -173,6 +173,11 @@ localparam integer KF_CHI2_W = 16;         // LSB 2^-8, saturating
 localparam integer KF_CHI2_FRAC = 8;
 localparam integer KF_MARGIN_SHIFT = 13;   // covariance margin 2^-13
 localparam integer KF_KR_MIN = 4096;
+`ifdef MTF_WIDE
+localparam integer KF_KR_MAX = 196607;     // seed x2 stays inside KF_X_W
+`else
+localparam integer KF_KR_MAX = 262143;
+`endif
 
 // OUTPUT BEAT (128 bits, tuser gives the beat type)
 localparam integer OUT_DATA_W = 128;
@@ -253,7 +258,11 @@ localparam integer VT_INDEX_LSB = VT_SAT_BIT + 1;          // sent order, NCAND_
 localparam integer VT_W = VT_INDEX_LSB + 5;
 
 // KALMAN ENGINE STATE (per view; the x part enters the update KF_X_LATE cycles after P)
+`ifdef MTF_WIDE
+localparam integer KF_VR_W = VAR_W + 2;    // min(max(VAR + MS, 1), 2^18 - 1)
+`else
 localparam integer KF_VR_W = VAR_W + 1;    // max(VAR + MS, 1)
+`endif
 localparam integer KF_PS_P11_LSB = 0;
 localparam integer KF_PS_Q12_LSB = KF_P_W;
 localparam integer KF_PS_P22_LSB = 2 * KF_P_W;

@@ -425,7 +425,9 @@ module mtf_kf (
   localparam integer KR_TOP = HT_KR_W - 1;  // largest LK
   localparam integer NEG_YK_W = KF_RECIP_W + 1 + KR_TOP - $clog2(KF_KR_MIN);
   localparam [HT_KR_W-1:0] KR_MIN = KF_KR_MIN[HT_KR_W-1:0];
+  localparam [HT_KR_W-1:0] KR_MAX = KF_KR_MAX[HT_KR_W-1:0];
 
+  wire [HT_KR_W-1:0] kf_k_next;
   reg [HT_KR_W-1:0] kf_k_reg;
   wire [KF_RECIP_W-1:0] k_recip_y;
   wire [L_W-1:0] k_recip_l;
@@ -433,11 +435,21 @@ module mtf_kf (
   wire signed [NEG_YK_W-1:0] yk_scaled;
   reg signed [NEG_YK_W-1:0] neg_yk_reg;
 
+  // The wide build also clamps K from above, so that the r-phi seed cannot
+  // wrap whatever drives the register input.
+  generate
+    if (KR_MAX != {HT_KR_W{1'b1}}) begin : g_kr_max
+      assign kf_k_next = (cfg_kf_kr < KR_MIN) ? KR_MIN : (cfg_kf_kr > KR_MAX) ? KR_MAX : cfg_kf_kr;
+    end else begin : g_kr_full
+      assign kf_k_next = (cfg_kf_kr < KR_MIN) ? KR_MIN : cfg_kf_kr;
+    end
+  endgenerate
+
   assign yk_shift  = KR_TOP[L_W-1:0] - k_recip_l;
   assign yk_scaled = $signed({{(NEG_YK_W - KF_RECIP_W) {1'b0}}, k_recip_y}) <<< yk_shift;
 
   always @(posedge clk) begin
-    kf_k_reg   <= (cfg_kf_kr < KR_MIN) ? KR_MIN : cfg_kf_kr;
+    kf_k_reg   <= kf_k_next;
     neg_yk_reg <= -yk_scaled;
   end
 

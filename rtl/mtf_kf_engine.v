@@ -23,7 +23,7 @@ module mtf_kf_engine (
   localparam integer XRAM_W = 2 * KF_XS_W + 1;  // both views and the saturation flag
   localparam integer KR_TOP = HT_KR_W - 1;  // largest LK
   localparam integer NEG_YK_W = KF_RECIP_W + 1 + KR_TOP - $clog2(KF_KR_MIN);
-  localparam integer QPT_LSB = KR_TOP + 6;  // LK + 6 for -yK scaled by 2^(KR_TOP - LK)
+  localparam integer QPT_LSB = KR_TOP + KF_RECIP_W - TRK_QPT_FRAC;  // -yK scaled by 2^(KR_TOP - LK)
   localparam integer LAST_ROUND = N_ROUND - 1;
   localparam integer META_LEAD = KF_UPD_LAT - 1;  // retire fields read before the last output
   localparam integer X_LEAD = KF_X_LATE - 1;

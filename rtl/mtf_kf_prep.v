@@ -62,12 +62,27 @@ module mtf_kf_prep (
       wire [KF_VR_W-1:0] sum_z;
 
       // entry (l, c, v) of the table sits at index (l * N_COL + c) * 2 + v
-      assign index = (l * N_COL + {{(32 - COL_W) {1'b0}}, in_col}) * 2;
+      assign index  = (l * N_COL + {{(32 - COL_W) {1'b0}}, in_col}) * 2;
       assign ms_phi = cfg_ms[index*MS_ENTRY_W+:MS_ENTRY_W];
-      assign ms_z = cfg_ms[(index+1)*MS_ENTRY_W+:MS_ENTRY_W];
-      assign sum_phi = {1'b0, cfg_var_phi[l*VAR_W+:VAR_W]} + {1'b0, ms_phi};
-      assign sum_z = {1'b0, cfg_var_z[l*VAR_W+:VAR_W]} + {1'b0, ms_z};
-      assign in_vr[(2*l)*KF_VR_W+:KF_VR_W] = (sum_phi == 0) ? 1 : sum_phi;
+      assign ms_z   = cfg_ms[(index+1)*MS_ENTRY_W+:MS_ENTRY_W];
+      if (MS_ENTRY_W == VAR_W) begin : g_narrow
+        assign sum_phi = {1'b0, cfg_var_phi[l*VAR_W+:VAR_W]} + {1'b0, ms_phi};
+        assign sum_z   = {1'b0, cfg_var_z[l*VAR_W+:VAR_W]} + {1'b0, ms_z};
+      end else begin : g_wide
+        // The r-phi sum saturates at 2^KF_VR_W - 1 so that f(P) Vr stays one
+        // multiply. The r-z entry uses only its low VAR_W bits.
+        wire [MS_ENTRY_W:0] full_phi;
+        wire [VAR_W:0] full_z;
+        wire unused_ms_z;
+
+        assign full_phi = {{(MS_ENTRY_W - VAR_W + 1) {1'b0}}, cfg_var_phi[l*VAR_W+:VAR_W]} +
+            {1'b0, ms_phi};
+        assign sum_phi = (|full_phi[MS_ENTRY_W:KF_VR_W]) ? {KF_VR_W{1'b1}} : full_phi[KF_VR_W-1:0];
+        assign full_z = {1'b0, cfg_var_z[l*VAR_W+:VAR_W]} + {1'b0, ms_z[VAR_W-1:0]};
+        assign sum_z = {{(KF_VR_W - VAR_W - 1) {1'b0}}, full_z};
+        assign unused_ms_z = ^ms_z[MS_ENTRY_W-1:VAR_W];
+      end
+      assign in_vr[(2*l)*KF_VR_W+:KF_VR_W]   = (sum_phi == 0) ? 1 : sum_phi;
       assign in_vr[(2*l+1)*KF_VR_W+:KF_VR_W] = (sum_z == 0) ? 1 : sum_z;
     end
   endgenerate
