@@ -21,7 +21,7 @@ CHI2_ABS = 0.5
 CHI2_FRACTION = 0.99
 EFF_LIMIT = 0.95
 FAKE_LIMIT = 1.0
-PT_MIN = 3.0
+PT_MIN = 1.5 if fmt.WIDE else 3.0
 
 # MATCHING
 MIN_OWN = 4                 # stubs of the particle on the track
@@ -177,7 +177,7 @@ def measure(stim, cfg, events, frames, print_misses):
                                        z=z * units.z_lsb))
             double = dfit.double_fit(cfg, units, job.col, job.bin, job.cot, job.z0, stubs)
             truth = next(t for t in event.truths if t["id"] == particle)
-            chip = {"qpt": track["qpt"] * units.col_width / 2048,
+            chip = {"qpt": track["qpt"] * units.col_width / 2 ** fmt.TRK_QPT_FRAC,
                     "phi0": track["phi0"] * units.phi_lsb,
                     "cot": track["cot"] * 2.0 ** -12, "z0": track["z0"] * units.z_lsb}
             rows.append([chip[p] - getattr(double, p) for p in PARAMS]
@@ -233,7 +233,7 @@ def report(rows, chi2_ok, chi2_n, muons, found, unmatched, duplicates, n_events)
         print(f"efficiency pT >= {PT_MIN} GeV/c: {found}/{muons} = {eff:.4f} "
               f"(target >= {EFF_LIMIT}) {tag}")
     else:
-        print("FAIL no muon with pT >= 3 GeV/c in the truth")
+        print(f"FAIL no muon with pT >= {PT_MIN} GeV/c in the truth")
         failed = True
     fakes = unmatched / n_events if n_events else float("nan")
     tag = verdict(fakes, FAKE_LIMIT)

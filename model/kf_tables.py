@@ -22,11 +22,14 @@ def kf_registers(det):
       phi_lsb_rad, r_lsb_mm, z_lsb_mm   chip units
       col_width_qpt      Hough column width in c/GeV, n_col the column count
       muon_mass_gev, eta_max            for the scattering average
+      ms_entry_w         optional, MS entry width per view (16, 16 when absent)
 
     Returns KF_KR, VAR_PHI[6], VAR_Z[6] and MS[6][n_col][2] in the units of
     the Kalman arithmetic (doc/architecture.rst). MS[l][c] is the variance
     that scattering in the layers inside l adds to a stub on layer l, for
     the mean (q/pT)^2 of column c and averaged over |eta| < eta_max.
+    MS_CLIPPED counts the MS entries per view that were held at their
+    format's largest value.
     """
     phi_lsb = det["phi_lsb_rad"]
     z_unit = Z_VAR_UNIT * det["z_lsb_mm"] ** 2
@@ -40,6 +43,8 @@ def kf_registers(det):
     # scattering angle per unit q/pT, squared and averaged over eta
     eta = np.linspace(-det["eta_max"], det["eta_max"], ETA_POINTS)
     sin_theta = 1 / np.cosh(eta)
+    ms_max = [(1 << width) - 1 for width in det.get("ms_entry_w", (16, 16))]
+    ms_clipped = [0, 0]
     ms = []
     for layer in range(n_layer):
         rows = []
@@ -60,10 +65,13 @@ def kf_registers(det):
                 rz = theta0 * lever / sin_theta ** 2
                 entry[0] += float(np.mean(rphi ** 2))
                 entry[1] += float(np.mean(rz ** 2)) / z_unit
-            rows.append([clip(entry[0]), clip(entry[1])])
+            for view in range(2):
+                ms_clipped[view] += round(entry[view]) > ms_max[view]
+            rows.append([clip(entry[view], ms_max[view]) for view in range(2)])
         ms.append(rows)
-    return {"KF_KR": min(kf_kr, KF_KR_MAX), "VAR_PHI": var_phi, "VAR_Z": var_z, "MS": ms}
+    return {"KF_KR": min(kf_kr, KF_KR_MAX), "VAR_PHI": var_phi, "VAR_Z": var_z, "MS": ms,
+            "MS_CLIPPED": ms_clipped}
 
 
-def clip(value):
-    return min(max(round(value), 0), VAR_MAX)
+def clip(value, high=VAR_MAX):
+    return min(max(round(value), 0), high)

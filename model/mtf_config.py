@@ -1,7 +1,7 @@
 import mtf_formats as fmt
 
 # REGISTER MAP
-ID_VALUE = 0x4D544631
+ID_VALUE = 0x4D544657 if fmt.WIDE else 0x4D544631
 ADDR_ID = 0x000
 ADDR_CTRL = 0x004
 ADDR_STATUS = 0x008
@@ -25,7 +25,8 @@ ADDR_MS = 0x1000
 ADDR_GEO = 0x4000
 
 STATUS_MASK = 0x01FF0000 | fmt.mask(fmt.N_LANE)
-MS_LAYER_COLS = 32          # MS address stride per layer, in columns, at every size
+MS_LAYER_COLS = 64 if fmt.WIDE else 32     # MS address stride per layer, in columns, at every size
+MS_ENTRY_W = [18 if fmt.WIDE else 16, 16]  # per view, r-phi and r-z
 LAYER_REGS = ["r_nom", "bend_win", "z_win", "var_phi", "var_z"]
 LAYER_WIDTHS = [16, 10, 16, 16, 16]
 
@@ -143,7 +144,7 @@ class Config:
             layer, column = divmod(index, MS_LAYER_COLS)
             if column >= fmt.N_COL:
                 return "unmapped"
-            self.ms[layer][column][view] = data & 0xFFFF
+            self.ms[layer][column][view] = data & fmt.mask(MS_ENTRY_W[view])
             self.ms_written[layer][column][view] = True
             return None
         if ADDR_GEO <= addr < ADDR_GEO + 16 * fmt.N_GEO:

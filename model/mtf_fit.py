@@ -239,7 +239,7 @@ def kf_fit(cfg, job):
         raise ValueError("fit job without stubs")
     rphi, rz = states
     y_k, top_k = recip(max(cfg.kf_kr, KR_MIN))
-    qpt, sat_q = sat(rnd(rphi.x1 * -y_k, top_k + 6), fmt.TRK_QPT_W)
+    qpt, sat_q = sat(rnd(rphi.x1 * -y_k, top_k + 17 - fmt.TRK_QPT_FRAC), fmt.TRK_QPT_W)
     phi0, sat_p = sat(rnd(rphi.x2 - rnd(r_ref * rphi.x1, A_SHIFT), X_FRAC), fmt.TRK_PHI0_W)
     cot, sat_c = sat(rnd(rz.x1, COT_FRAC), fmt.TRK_COT_W)
     z0, sat_z = sat(rnd(rz.x2 - rnd(r_ref * rz.x1, A_SHIFT), X_FRAC), fmt.TRK_Z0_W)

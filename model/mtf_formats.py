@@ -2,8 +2,9 @@ import os
 
 # SIZES
 # MTF_SMALL=1 in the environment selects the small configuration, as the
-# MTF_SMALL define does in rtl/mtf_defs.vh.
+# MTF_SMALL define does in rtl/mtf_defs.vh, and MTF_WIDE=1 the wide build.
 SMALL = os.environ.get("MTF_SMALL", "0") not in ("", "0")
+WIDE = os.environ.get("MTF_WIDE", "0") not in ("", "0")
 if SMALL:
     N_LANE = 2
     LANES_PER_LAYER = 1
@@ -20,6 +21,8 @@ else:
     N_BIN = 64
     N_CAND = 24
     N_GEO_BANK = 16
+if WIDE:
+    N_COL *= 2
 N_LAYER = N_LANE // LANES_PER_LAYER
 N_LIST = 4
 N_TRACK = N_CAND
@@ -70,8 +73,8 @@ HDR_BUNCH_LSB = 24
 BUNCH_ID_W = 12
 HDR_LANE_LSB = 58
 LANE_ID_W = 4
-STUB_BEND_LSB = 0
-BEND_W = 5
+STUB_BEND_LSB = 32 if WIDE else 0
+BEND_W = 7 if WIDE else 5
 STUB_SEG_LSB = 5
 SEG_W = 5
 STUB_STRIP_LSB = 10
@@ -136,6 +139,8 @@ CNT8_W = 8
 # OUTPUT TRACK
 TRK_QPT_LSB = 0
 TRK_QPT_W = 17
+TRK_QPT_FRAC = 10 if WIDE else 11   # LSB = column / 2^TRK_QPT_FRAC
+VTX_QPT_SHIFT = TRK_QPT_FRAC - 1    # vertex weight index, half columns
 TRK_PHI0_LSB = 17
 TRK_PHI0_W = 18
 TRK_COT_LSB = 35

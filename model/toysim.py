@@ -34,10 +34,15 @@ HOUGH_HALF = fmt.N_BIN / 2 * BIN_WIDTH
 
 # The small array keeps the full-size cell, so it covers the centre of the
 # full-size Hough range and its muons are drawn inside it.
+# The wide array keeps the column width and doubles the range.
 if fmt.SMALL:
     COL_WIDTH = 2 * QPT_RANGE / 32
     QPT_MAX = COL_WIDTH * fmt.N_COL / 2
     DRAW_HALF = HOUGH_HALF - BIN_WIDTH
+elif fmt.WIDE:
+    QPT_MAX = 2 * QPT_RANGE
+    COL_WIDTH = 2 * QPT_MAX / fmt.N_COL
+    DRAW_HALF = OWNED_HALF
 else:
     QPT_MAX = QPT_RANGE
     COL_WIDTH = 2 * QPT_MAX / fmt.N_COL
@@ -65,13 +70,13 @@ else:
 RES_STRIP = 0.2                            # Gaussian smearing, strips
 RES_SEGMENT = 0.1                          # Gaussian smearing, segments
 BEND_SIGMA = 0.4                           # half-strips
-BEND_MAX = 15
+BEND_MAX = (1 << (fmt.BEND_W - 1)) - 1
 BSCALE = 85                                # 1/64 column per half-strip of bend
 X_X0 = 0.015                               # per layer
 SCATTER_OFFSET = 3.0                       # scatterer just outside both module radii
 
 # MUONS
-PT_MIN = 30.0 if fmt.SMALL else 3.0
+PT_MIN = 30.0 if fmt.SMALL else 1.5 if fmt.WIDE else 3.0
 PT_MAX = 100.0
 Z0_SIGMA = 50.0
 Z0_MAX = 200.0                             # z0 is cut at 4 sigma
@@ -158,11 +163,19 @@ LAYER_GRID = [{(module.iphi, module.izrow): module for module in GEOMETRY if mod
               for layer in range(fmt.N_LAYER)]
 
 
+def bank_rule_entries():
+    """Geometry entries that the sector map needs under the bank rule."""
+    depth = fmt.GEO_BANK_DEPTH
+    return sum(-(-len(modules) // depth) * depth for modules in LANE_MODULES)
+
+
 def check_geometry():
     for lane, modules in enumerate(LANE_MODULES):
         limit = fmt.GEO_BANK_DEPTH * len(LANE_BANKS[lane])
         if len(modules) > limit:
             raise SystemExit(f"toysim: lane {lane} has {len(modules)} modules, banks hold {limit}")
+    if bank_rule_entries() > fmt.N_GEO:
+        raise SystemExit(f"toysim: the sector map needs {bank_rule_entries()} geometry entries")
     for module in GEOMETRY:
         if module.n_half > 1 << fmt.STRIP_W or module.dz >= 1 << fmt.GEO_DZ_W:
             raise SystemExit("toysim: module does not fit the stub or entry format")
@@ -218,6 +231,7 @@ def detector_constants():
         "ht_kr": ht_kr(),
         "r_nom": [r_nom(layer) for layer in range(fmt.N_LAYER)],
         "muon_mass_gev": MUON_MASS,
+        "ms_entry_w": regs.MS_ENTRY_W,
         "pt_min_gev": PT_MIN,
         "pt_max_gev": PT_MAX,
         "z0_sigma_mm": Z0_SIGMA,
@@ -272,6 +286,9 @@ def kalman_registers():
               file=sys.stderr)
         return zeros
     values = {key.lower(): value for key, value in kf_tables.kf_registers(detector_constants()).items()}
+    if any(values.get("ms_clipped", [0, 0])):
+        print(f"toysim: MS entries clipped to their format, r-phi and r-z {values['ms_clipped']}",
+              file=sys.stderr)
     return {key: values[key] for key in zeros}
 
 

@@ -18,21 +18,23 @@ def crc_reference(beats):
     return binascii.crc_hqx(data, 0xFFFF) ^ 0xFFFF
 
 
-def read_defs(small=False):
-    """Numeric localparams of rtl/mtf_defs.vh, full size or with MTF_SMALL defined."""
+def read_defs(small=False, wide=False):
+    """Numeric localparams of rtl/mtf_defs.vh, full size or with MTF_SMALL and MTF_WIDE defined."""
     values = {}
-    skipping = False
+    defines = {"MTF_SMALL": small, "MTF_WIDE": wide}
+    taken = []      # one entry per open `ifdef, True where its branch is read
     namespace = {"clog2": lambda value: (value - 1).bit_length()}
     with open(os.path.join(ROOT, "rtl", "mtf_defs.vh")) as handle:
         for line in handle:
             line = line.split("//")[0].strip()
-            if line.startswith("`ifdef MTF_SMALL"):
-                skipping = not small
+            if line.startswith("`ifdef") or line.startswith("`ifndef"):
+                defined = defines.get(line.split()[1], False)
+                taken.append(defined if line.startswith("`ifdef") else not defined)
             elif line.startswith("`else"):
-                skipping = small
+                taken[-1] = not taken[-1]
             elif line.startswith("`endif"):
-                skipping = False
-            elif line.startswith("localparam") and not skipping:
+                taken.pop()
+            elif line.startswith("localparam") and all(taken):
                 match = re.match(r"localparam\s+(?:integer|\[[^\]]*\])\s+(\w+)\s*=\s*(.+);", line)
                 name, expr = match.groups()
                 expr = expr.replace("$clog2", "clog2")
