@@ -23,6 +23,7 @@ def kf_registers(det):
       col_width_qpt      Hough column width in c/GeV, n_col the column count
       muon_mass_gev, eta_max            for the scattering average
       ms_entry_w         optional, MS entry width per view (16, 16 when absent)
+      kf_kr_max          optional, highest legal KF_KR (2^18 - 1 when absent)
 
     Returns KF_KR, VAR_PHI[6], VAR_Z[6] and MS[6][n_col][2] in the units of
     the Kalman arithmetic (doc/architecture.rst). MS[l][c] is the variance
@@ -69,7 +70,7 @@ def kf_registers(det):
                 ms_clipped[view] += round(entry[view]) > ms_max[view]
             rows.append([clip(entry[view], ms_max[view]) for view in range(2)])
         ms.append(rows)
-    return {"KF_KR": min(kf_kr, KF_KR_MAX), "VAR_PHI": var_phi, "VAR_Z": var_z, "MS": ms,
+    return {"KF_KR": min(kf_kr, det.get("kf_kr_max", KF_KR_MAX)), "VAR_PHI": var_phi, "VAR_Z": var_z, "MS": ms,
             "MS_CLIPPED": ms_clipped}
 
 

@@ -20,6 +20,8 @@ CHI2_W = 16
 CHI2_FRAC = 8
 MARGIN_SHIFT = 13
 KR_MIN = 4096
+KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1
+VR_PHI_MAX = (1 << 18) - 1      # reached only with the wide build's 18-bit MS entry
 CHI2_MAX = (1 << CHI2_W) - 1
 CHI2_FIELD_MAX = (1 << fmt.CHI2_W) - 1
 RPHI, RZ = 0, 1
@@ -197,8 +199,18 @@ def pack_job(job):
     return word
 
 
+def kf_k(cfg):
+    return min(max(cfg.kf_kr, KR_MIN), KR_MAX)
+
+
+def stub_variance(cfg, layer, col, view):
+    """Vr of a stub: VAR + MS, at least 1, and at most 2^18 - 1 in r-phi."""
+    var = max((cfg.var_phi, cfg.var_z)[view][layer] + cfg.ms[layer][col][view], 1)
+    return min(var, VR_PHI_MAX) if view == RPHI else var
+
+
 def seed_states(cfg, job, r_ref):
-    k = max(cfg.kf_kr, KR_MIN)
+    k = kf_k(cfg)
     x1 = rnd((fmt.N_COL - 1 - 2 * job.col) * k, 1)
     x2 = 65536 * (job.bin - fmt.N_BIN // 2) + 32768 + rnd(r_ref * x1, A_SHIFT)
     rphi = ViewState(x1=x1, x2=x2)
@@ -224,8 +236,7 @@ def kf_states(cfg, job, trace=None):
         a = max(stub.r - r_ref, 0)
         states = tuple(
             kf_update(states[view], a, (stub.phi, stub.z)[view],
-                      max((cfg.var_phi, cfg.var_z)[view][layer] + cfg.ms[layer][job.col][view], 1),
-                      view)
+                      stub_variance(cfg, layer, job.col, view), view)
             for view in (RPHI, RZ))
         if trace is not None:
             trace.append((layer,) + states)
@@ -238,7 +249,7 @@ def kf_fit(cfg, job):
     if states is None:
         raise ValueError("fit job without stubs")
     rphi, rz = states
-    y_k, top_k = recip(max(cfg.kf_kr, KR_MIN))
+    y_k, top_k = recip(kf_k(cfg))
     qpt, sat_q = sat(rnd(rphi.x1 * -y_k, top_k + 17 - fmt.TRK_QPT_FRAC), fmt.TRK_QPT_W)
     phi0, sat_p = sat(rnd(rphi.x2 - rnd(r_ref * rphi.x1, A_SHIFT), X_FRAC), fmt.TRK_PHI0_W)
     cot, sat_c = sat(rnd(rz.x1, COT_FRAC), fmt.TRK_COT_W)

@@ -232,6 +232,7 @@ def detector_constants():
         "r_nom": [r_nom(layer) for layer in range(fmt.N_LAYER)],
         "muon_mass_gev": MUON_MASS,
         "ms_entry_w": regs.MS_ENTRY_W,
+        "kf_kr_max": regs.KF_KR_MAX,
         "pt_min_gev": PT_MIN,
         "pt_max_gev": PT_MAX,
         "z0_sigma_mm": Z0_SIGMA,

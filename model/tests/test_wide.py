@@ -186,6 +186,33 @@ class FitTest(unittest.TestCase):
         self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, [True, True, True], 0x4D544657,
                                0x4D544657])
 
+    def test_kf_kr_range_and_clamp(self):
+        # writes above 196,607 are refused; a larger K from a bench is clamped in the engine
+        got = run_wide("""
+            cfg = regs.Config()
+            oks = [cfg.write(regs.ADDR_KF_KR, 196608), cfg.write(regs.ADDR_KF_KR, 196607)]
+            kept = cfg.kf_kr
+            cfg.kf_kr = 262143
+            print(json.dumps([oks, kept, fit.kf_k(cfg), fit.seed_states(cfg, fit.Job(
+                rank=0, comb=0, col=0, bin=32, cot=0, z0=0), 0)[0].x1]))
+        """)
+        # x1 = round(63 * 196607, 1) = round(12386241, 1) = 6193121
+        self.assertEqual(got, [[False, True], 196607, 196607, 6193121])
+
+    def test_rphi_variance_clamp(self):
+        # Vr_phi = min(max(VAR_PHI + MS, 1), 2^18 - 1), Vr_z = max(VAR_Z + MS[15:0], 1)
+        got = run_wide("""
+            cfg = regs.Config()
+            cfg.write(regs.layer_addr(2, "var_phi"), 0xFFFF)
+            cfg.write(regs.layer_addr(2, "var_z"), 0xFFFF)
+            cfg.write(regs.ms_addr(2, 40, 0), 0x3FFFF)
+            cfg.write(regs.ms_addr(2, 40, 1), 0x3FFFF)
+            cfg.write(regs.ms_addr(2, 41, 0), 190971)
+            print(json.dumps([fit.stub_variance(cfg, 2, 40, 0), fit.stub_variance(cfg, 2, 40, 1),
+                              fit.stub_variance(cfg, 2, 41, 0), fit.stub_variance(cfg, 3, 0, 0)]))
+        """)
+        self.assertEqual(got, [262143, 0xFFFF + 0xFFFF, 0xFFFF + 190971, 1])
+
     def test_small_wide_ms_window(self):
         # stride of 64 columns, columns 0 to 7 mapped
         got = run_wide("""
