@@ -1,7 +1,7 @@
 import mtf_formats as fmt
 
 # REGISTER MAP
-ID_VALUE = 0x4D544631
+ID_VALUE = 0x4D544657 if fmt.WIDE else 0x4D544631
 ADDR_ID = 0x000
 ADDR_CTRL = 0x004
 ADDR_STATUS = 0x008
@@ -25,9 +25,12 @@ ADDR_MS = 0x1000
 ADDR_GEO = 0x4000
 
 STATUS_MASK = 0x01FF0000 | fmt.mask(fmt.N_LANE)
-MS_LAYER_COLS = 32          # MS address stride per layer, in columns, at every size
+MS_LAYER_COLS = 64 if fmt.WIDE else 32     # MS address stride per layer, in columns, at every size
+MS_ENTRY_W = [18 if fmt.WIDE else 16, 16]  # per view, r-phi and r-z
 LAYER_REGS = ["r_nom", "bend_win", "z_win", "var_phi", "var_z"]
 LAYER_WIDTHS = [16, 10, 16, 16, 16]
+
+KF_KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1   # the wide seed wraps above it
 
 # name: (address, width, reset, lowest legal, highest legal)
 SCALARS = {
@@ -38,7 +41,7 @@ SCALARS = {
     "cot_win": (ADDR_COT_WIN, 16, 8192, 0, 0xFFFF),
     "collect_margin": (ADDR_COLLECT_MARGIN, 16, 0, 0, 0xFFFF),
     "ht_kr": (ADDR_HT_KR, 18, 0, 0, (1 << 18) - 1),
-    "kf_kr": (ADDR_KF_KR, 18, 0, 0, (1 << 18) - 1),
+    "kf_kr": (ADDR_KF_KR, 18, 0, 0, KF_KR_MAX),
 }
 SCALAR_AT = {spec[0]: name for name, spec in SCALARS.items()}
 LAYER_RESET = {"r_nom": 0, "bend_win": 64, "z_win": 160, "var_phi": 0, "var_z": 0}
@@ -143,7 +146,7 @@ class Config:
             layer, column = divmod(index, MS_LAYER_COLS)
             if column >= fmt.N_COL:
                 return "unmapped"
-            self.ms[layer][column][view] = data & 0xFFFF
+            self.ms[layer][column][view] = data & fmt.mask(MS_ENTRY_W[view])
             self.ms_written[layer][column][view] = True
             return None
         if ADDR_GEO <= addr < ADDR_GEO + 16 * fmt.N_GEO:
