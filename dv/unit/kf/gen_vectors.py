@@ -1,4 +1,5 @@
 import argparse
+import math
 import os
 import random
 import sys
@@ -115,7 +116,9 @@ def make_config(variant):
     elif variant == "coarse":
         cfg.var_phi = [0xFFFF] * fmt.N_LAYER
         cfg.var_z = [0xFFFF] * fmt.N_LAYER
-        cfg.ms = [[[0xFFFF, 0xFFFF] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
+        # the wide r-phi entry is 18 bits, so its sum reaches the Vr clamp
+        ms_phi = 0x3FFFF if fmt.WIDE else 0xFFFF
+        cfg.ms = [[[ms_phi, 0xFFFF] for _ in range(fmt.N_COL)] for _ in range(fmt.N_LAYER)]
     elif variant == "kr_low":
         cfg.kf_kr = 0
     elif variant == "kr_high":
@@ -213,10 +216,27 @@ def single_segment(rng):
                  dict(qpt=1.99, phi0=3.9), dict(qpt=-1.99, phi0=-3.9), dict(phi0=-3.99),
                  dict(phi0=3.99), dict(cot=1.9, z0=4000), dict(cot=-1.9, z0=-4000), dict(cot=0.0),
                  dict(z0=0.0), {}]
+    if fmt.WIDE:
+        # the same cases with the edges of the wide array
+        edge = fmt.N_COL // 2 - 0.01
+        for case in cases:
+            if abs(case.get("qpt", 0.0)) > 1:
+                case["qpt"] = math.copysign(edge, case["qpt"])
+    edge_fits = []
     for mask in masks:
         for case in cases:
             job = make_job(rng, seg.cfg, mask, **case)
             seg.add_event(rng, [[job]])
+            if abs(case.get("qpt", 0.0)) > 1 and mask == ALL_LAYERS:
+                edge_fits.append(job)
+    # A track in an edge column of the wide array must leave with SAT clear.
+    if fmt.WIDE:
+        import mtf_fit
+
+        for job in edge_fits:
+            fields, _ = mtf_fit.kf_fit(seg.cfg, job)
+            if fields["sat"]:
+                raise SystemExit(f"gen_vectors: edge fit in column {job.col} saturates")
     # far-off seeds drive the state into saturation
     for index in range(12):
         job = make_job(rng, seg.cfg, ALL_LAYERS, seed_error=400.0)

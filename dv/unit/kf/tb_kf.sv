@@ -157,7 +157,10 @@ module tb_kf;
           cfg_kf_kr = '0;
           cfg_var_phi = '0;
           cfg_var_z = '0;
-          cfg_ms = '0;
+          // entry by entry, because the wide table passes Verilator's replication limit
+          for (int entry = 0; entry < N_MS; entry++) begin
+            cfg_ms[entry*MS_ENTRY_W+:MS_ENTRY_W] = '0;
+          end
         end
         "KR": cfg_kf_kr = HT_KR_W'(parse_hex(word[1]));
         "VAR": begin
@@ -379,7 +382,15 @@ module tb_kf;
     int seg_errors;
 
     if (!$value$plusargs("vectors=%s", path)) begin
+`ifdef MTF_WIDE
 `ifdef MTF_SMALL
+      path = "build/unit/kf_wide_small/vectors.txt";
+      command = {"MTF_WIDE=1 MTF_SMALL=1 python3 dv/unit/kf/gen_vectors.py --out ", path};
+`else
+      path = "build/unit/kf_wide/vectors.txt";
+      command = {"MTF_WIDE=1 python3 dv/unit/kf/gen_vectors.py --out ", path};
+`endif
+`elsif MTF_SMALL
       path = "build/unit/kf_small/vectors.txt";
       command = {"MTF_SMALL=1 python3 dv/unit/kf/gen_vectors.py --out ", path};
 `else
