@@ -420,6 +420,17 @@ one cycle later every 11 events, so that the events meet every phase of the
 96-cycle start calendar, and checks that no fit is dropped and that every
 result comes at its calendar cycle.
 
+In the wide build the same bench runs as ``unit/kf_wide`` (``-DMTF_WIDE``)
+and ``unit/kf_wide_small`` (both defines), with vectors written under
+``MTF_WIDE=1``, so the expected results come from the wide model. The
+single fits take the edges of the wide array (plus and minus 31.99 columns)
+instead of 15.99, and the generator stops if a toy fit with all layers at an
+edge column has ``SAT`` set. The ``coarse`` segment writes r-phi entries of
+``0x3FFFF``, so that ``VAR + MS`` passes the clamp of ``Vr``, and the
+``kr_high`` segment writes ``2^18 - 1``, which the engine clamps to 196,607.
+Both benches passed with 0 differences (``make unit/kf_wide``, 50,733
+results, and ``make unit/kf_wide_small``, 8,772 results).
+
 At the top level the full small load is run by ``small_fit_load``. Its stubs
 are placed by ``model/case_stim.py`` on the toy detector's modules, in two
 groups per event. In each group two candidates of one Hough bin, two columns
