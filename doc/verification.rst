@@ -431,6 +431,20 @@ edge column has ``SAT`` set. The ``coarse`` segment writes r-phi entries of
 Both benches passed with 0 differences (``make unit/kf_wide``, 50,733
 results, and ``make unit/kf_wide_small``, 8,772 results).
 
+``unit/stub_fmt`` checks ``mtf_stub_fmt`` alone against the model's stub
+format (``model/mtf_front.py``), in all four builds (``unit/stub_fmt``,
+``_small``, ``_wide`` and ``_wide_small``). ``dv/unit/stub_fmt/gen_vectors.py``
+draws every geometry entry, the bank owners (some banks unowned), the bend
+windows and ``HT_KR``, including the extreme ``BSCALE`` values and bend
+windows of 0 and 1,023. The bench writes the table through the table port,
+reads back its first and last entry, and then sends random raw stubs on
+every lane, some to foreign banks and invalid entries. Every formatted stub
+and drop pulse is compared at its cycle, the column fields only where
+``win_valid`` is set. In the wide builds each beat carries random bits in
+``[4:0]``, which must not change the result. At full size the default run
+compares 18,400 stubs and 15,353 drops and the wide run 18,446 stubs (1,197
+windows touching column 0 or 63) and 15,176 drops, with 0 differences.
+
 At the top level the full small load is run by ``small_fit_load``. Its stubs
 are placed by ``model/case_stim.py`` on the toy detector's modules, in two
 groups per event. In each group two candidates of one Hough bin, two columns

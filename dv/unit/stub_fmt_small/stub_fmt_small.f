@@ -1,0 +1,2 @@
++define+MTF_SMALL
+-f dv/unit/stub_fmt/stub_fmt.f

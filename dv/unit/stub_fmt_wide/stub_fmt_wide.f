@@ -1,0 +1,2 @@
++define+MTF_WIDE
+-f dv/unit/stub_fmt/stub_fmt.f
