@@ -924,9 +924,9 @@ entry its low 16. The variances of a stub are::
    Vr_z   = max(VAR_Z[l] + MS[l][c][1][15:0], 1)
 
 Both are carried in 18 bits (``KF_VR_W``). The upper clamp keeps
-``fl(P) * Vr`` and ``f(D) * Vr`` at one 17 x 18 multiply each. It is far
-above the toy detector's largest r-phi sum, 191,023 for layer 5 in an edge
-column. ``V = Vr * 2^s`` stays below ``2^26`` in r-phi and ``2^28`` in r-z,
+``fl(P) * Vr`` and ``f(D) * Vr`` at one 17 x 18 multiply each. It lies
+37 % above the toy detector's largest r-phi sum, 191,023 for layer 5 in an
+edge column. ``V = Vr * 2^s`` stays below ``2^26`` in r-phi and ``2^28`` in r-z,
 inside its 28 bits.
 
 Track fields::
@@ -995,8 +995,48 @@ stub phi, ``x2`` and ``res`` stay well inside their widths. The coarser
 ``QPT`` LSB doubles the beat-field rounding to 0.29 LSB of 1/1024 column,
 that is 0.58 of the default LSB, against a resolution of 27 default LSB
 above 30 GeV/c and a far larger one at 1.5 GeV/c. These figures are from
-analysis. The accuracy of the wide build against the double fit from 1.5 to
-100 GeV/c has not been measured yet.
+analysis.
+
+We measured the wide model against the double fit with the steps of ``make
+accuracy`` under ``MTF_WIDE=1``: 10,000 toy muons from 1.5 to 100 GeV/c
+without noise (``model/toysim.py --events 10000 --seed 11 --muons 1 --noise
+0``, then ``model/compare.py --double``), and 10,000 muons from 1.5 to 2.6
+GeV/c (``--seed 13 --pt-min 1.5 --pt-max 2.6``). The model is the reference
+of ``unit/kf_wide``, but the wide RTL has not run these samples.
+
+.. list-table:: Wide model against the double fit, in units of RMS(double - truth)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Sample
+     - ``QPT``
+     - ``PHI0``
+     - ``COT``
+     - ``Z0``
+   * - 1.5 to 100 GeV/c, RMS of (chip - double)
+     - 0.0022
+     - 0.0049
+     - 0.0165
+     - 0.0130
+   * - same, mean
+     - 0.0000
+     - 0.0004
+     - 0.0001
+     - 0.0015
+   * - 1.5 to 2.6 GeV/c, RMS of (chip - double)
+     - 0.0017
+     - 0.0038
+     - 0.0159
+     - 0.0128
+   * - same, mean
+     - 0.0000
+     - 0.0003
+     - 0.0001
+     - 0.0013
+
+In both samples every chi-square lies within 5 % or 0.5 of the double fit in
+both views. The requirements' limits are 0.05 for the RMS and 0.01 for the
+mean.
 
 Pipeline
 ~~~~~~~~
