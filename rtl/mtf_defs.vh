@@ -83,6 +83,9 @@ localparam integer SEG_W = 5;
 localparam integer STUB_STRIP_LSB = 10;
 localparam integer STRIP_W = 12;           // half-strips
 localparam integer STUB_MODULE_LSB = 22;
+// stub beat bits that pass link_rx, up to the module ID or the wide bend
+localparam integer RAW_STUB_W = (STUB_BEND_LSB + BEND_W > STUB_MODULE_LSB + GEO_ADDR_W) ?
+    STUB_BEND_LSB + BEND_W : STUB_MODULE_LSB + GEO_ADDR_W;
 // trailer
 localparam integer TRL_CRC_LSB = 0;
 localparam integer CRC_W = 16;

@@ -27,7 +27,6 @@ module mtf_link_lane (
 
   parameter integer LANE = 0;
 
-  localparam integer RAW_STUB_W = STUB_MODULE_LSB + GEO_ADDR_W;
   localparam integer FIFO_W = RAW_STUB_W + 1;  // stub and window parity
   localparam integer PTR_W = $clog2(DESKEW_DEPTH);
   localparam integer LEVEL_W = $clog2(DESKEW_DEPTH + 1);

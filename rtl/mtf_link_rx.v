@@ -25,7 +25,6 @@ module mtf_link_rx (
 
   `include "mtf_defs.vh"
 
-  localparam integer RAW_STUB_W = STUB_MODULE_LSB + GEO_ADDR_W;
   localparam integer ID_W = EVENT_ID_W + BUNCH_ID_W;
   localparam integer PHASE_W = $clog2(EVENT_PERIOD);
   localparam integer VOTE_W = $clog2(N_LANE + 1);

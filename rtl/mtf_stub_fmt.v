@@ -26,9 +26,6 @@ module mtf_stub_fmt (
   `include "mtf_defs.vh"
 
   // The wide bend lies above the module ID, so the raw stub reaches it.
-  localparam integer MODULE_END = STUB_MODULE_LSB + GEO_ADDR_W;
-  localparam integer BEND_END = STUB_BEND_LSB + BEND_W;
-  localparam integer RAW_STUB_W = (BEND_END > MODULE_END) ? BEND_END : MODULE_END;
   localparam integer OWNER_W = 4;
   localparam integer ENTRY_W = $clog2(GEO_BANK_DEPTH);
   localparam integer MODULE_BANK_W = GEO_ADDR_W - ENTRY_W;

@@ -113,7 +113,7 @@ module mtf_top (
 
   // LINK_RX TO STUB_FMT, STUB_BUF, REGS
   wire [            N_LANE-1:0] raw_valid;
-  wire [         N_LANE*32-1:0] raw_stub;
+  wire [ N_LANE*RAW_STUB_W-1:0] raw_stub;
   wire                          raw_start;
   wire [             TAG_W-1:0] raw_tag;
   wire                          close_valid;
