@@ -297,8 +297,7 @@ module mtf_regs (
       (pwdata[2:0] < MIN_LAYERS_MIN || pwdata[2:0] > MIN_LAYERS_MAX));
   // The wide build refuses a KF_KR above which the r-phi seed can wrap
 `ifdef MTF_WIDE
-  localparam [HT_KR_W-1:0] KF_KR_HIGH = 18'd196607;
-  wire kf_kr_bad = base_offset == A_KF_KR[7:0] && pwdata[HT_KR_W-1:0] > KF_KR_HIGH;
+  wire kf_kr_bad = base_offset == A_KF_KR[7:0] && pwdata[HT_KR_W-1:0] > KF_KR_MAX[HT_KR_W-1:0];
 `else
   wire kf_kr_bad = 1'b0;
 `endif
