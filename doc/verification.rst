@@ -1287,6 +1287,19 @@ as ``pT^-3`` above 3 GeV/c, and 8 pileup tracks, each from its own z0, falling
 as ``pT^-4``, and 150 noise stubs. The true z0 goes to a side file
 (``<stimulus>.vtx``, one ``<event> <z0 in mm>`` line per event).
 
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make vertex``, no target)
+     - Result
+   * - Received frames against the model
+     - 1,000 events, 0 differences, every trailer at its cycle
+   * - Events with ``VTX_Z0`` within ``VTX_WIN`` (6 mm) of the true z0
+     - 994 of 1,000 (99.4 %)
+   * - RMS of ``VTX_Z0`` minus the true z0, valid vertices
+     - 2.98 mm over 1,000 (mean 0.04 mm)
+
 Coverage
 --------
 
