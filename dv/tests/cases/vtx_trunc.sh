@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Vertex-mode events of about 24 tracks; the bench stalls tready inside frames.
+# Vertex-mode events of about 24 tracks, in which the bench stalls tready.
 set -euo pipefail
 dir=$1
 python3 model/toysim.py --vertex --events 24 --seed 90 --vertex-tracks 18 --pileup 10 --noise 100 --out "$dir/stim.hex"
