@@ -240,6 +240,54 @@ top-none:
 	@if [ -f dv/tb/tb_top.f ]; then echo "FAIL top (TOP_CASES is empty)"; \
 	else echo "FAIL top (dv/tb/tb_top.f missing)"; fi; exit 1
 
+# WIDE BUILD
+# The same bench is built with -DMTF_WIDE into build/top_wide/ and with
+# -DMTF_SMALL -DMTF_WIDE into build/top_wide_small/. A case added as
+# "WIDE_CASES += <case>" or "WIDE_SMALL_CASES += <case>" in dv/cases.mk runs
+# as top_wide/<case> or top_wide_small/<case> on the stimulus, expected beats
+# and counts that dv/tests/cases/wide_<case>.sh writes with MTF_WIDE=1. The
+# bench checks the intent of its own case of that name, or of the case named
+# in "WIDE_BENCH.<case> := <bench case>".
+WIDE_CHECKS := $(addprefix top_wide/,$(WIDE_CASES)) $(addprefix top_wide_small/,$(WIDE_SMALL_CASES))
+wide_bench_case = $(or $(WIDE_BENCH.$(1)),$(1))
+
+ifndef CASE
+test: $(if $(WIDE_CASES),top_wide-build) $(if $(WIDE_SMALL_CASES),top_wide_small-build) $(WIDE_CHECKS)
+endif
+
+# $(call wide_bench_build,build name,defines)
+define wide_bench_build
+mkdir -p build/$(1) $(COV_DIR)/$(1); rm -f build/$(1)/build.ok; \
+if [ -f dv/tb/tb_top.f ]; then \
+  if $(VERILATOR) $(TOP_SIM_FLAGS) $(2) -Idv/tb -Mdir build/$(1)/obj --top-module tb_top \
+    -o Vtb_top -f dv/tb/tb_top.f > build/$(1)/build.log 2>&1; then touch build/$(1)/build.ok; \
+  else echo "tb_top $(1) build failed (see build/$(1)/build.log)"; \
+    grep -m 5 -E '^%' build/$(1)/build.log | sed 's/^/  /'; fi; fi
+endef
+
+# $(call wide_bench_run,build name,case)
+define wide_bench_run
+if [ ! -f build/$(1)/build.ok ]; then echo "FAIL $(1)/$(2) (tb_top $(1) build failed)"; exit 1; fi; \
+rm -f $(COV_DIR)/$(1)/$(2).dat; \
+$(call run_bench,$(1)/$(2),build/$(1)/$(2).log,build/$(1)/obj/Vtb_top $(SIM_ARGS) \
+  +case=$(call wide_bench_case,$(2)) +stim=$(CASE_DIR)/wide_$(2)/stim.hex)
+endef
+
+top_wide-build:
+	@$(call wide_bench_build,top_wide,-DMTF_WIDE)
+
+top_wide_small-build:
+	@$(call wide_bench_build,top_wide_small,-DMTF_SMALL -DMTF_WIDE)
+
+top_wide/%: top_wide-build
+	@$(call wide_bench_run,top_wide,$*)
+
+top_wide_small/%: top_wide_small-build
+	@$(call wide_bench_run,top_wide_small,$*)
+
+$(foreach case,$(WIDE_CASES),$(eval top_wide/$(case): $(CASE_DIR)/wide_$(case)/gen.ok))
+$(foreach case,$(WIDE_SMALL_CASES),$(eval top_wide_small/$(case): $(CASE_DIR)/wide_$(case)/gen.ok))
+
 # COVERAGE
 # Line, branch and cover-point coverage of every bench run by "make test":
 # each unit bench and top-level case writes $(COV_DIR)/<check>.dat. The target
@@ -307,6 +355,15 @@ elab: elab-small
 
 elab-small:
 	@$(call run_elab,$(ELAB_TOP)_small,$(ELAB_SMALL_LIST))
+
+# The wide build and the small wide configuration
+.PHONY: elab-wide elab-wide-small
+elab: elab-wide elab-wide-small
+elab-wide:
+	@$(call run_elab,$(ELAB_TOP)_wide,rtl/mtf_top_wide.f)
+
+elab-wide-small:
+	@$(call run_elab,$(ELAB_TOP)_wide_small,rtl/mtf_top_wide_small.f)
 
 # SYNTH
 # The OpenROAD flow in $(FLOW_HOME) synthesizes SYNTH_TOP from the Verilog
@@ -586,6 +643,51 @@ accuracy:
 	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
 	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
+# WIDE BUILD TARGETS
+# Outside CI, with MTF_WIDE=1 for the model. accuracy-wide is the model alone
+# as above, on muons from 1.5 to 100 GeV/c. fit-accuracy-wide and
+# efficiency-wide run the wide bench as top/fit_accuracy runs the default one,
+# on 10,000 muons without noise and on 2,000 events of one muon and 300 noise
+# stubs, and score its output with model/compare.py --double. throughput-wide
+# runs the wide full-rate, full-fit-load and candidate-cap cases and prints
+# their worst latencies.
+WIDE_RUN := build/wide_targets
+.PHONY: accuracy-wide fit-accuracy-wide efficiency-wide throughput-wide
+accuracy-wide: export MTF_WIDE := 1
+accuracy-wide:
+	@mkdir -p build/accuracy_wide
+	$(PYTHON) model/toysim.py --events 10000 --seed 11 --muons 1 --noise 0 --pt-min 1.5 --out build/accuracy_wide/mu.hex
+	$(PYTHON) model/compare.py build/accuracy_wide/mu.hex - --double
+	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --pt-min 1.5 --out build/accuracy_wide/noise.hex
+	$(PYTHON) model/compare.py build/accuracy_wide/noise.hex - --double
+
+# $(call wide_scored_run,name,toysim arguments)
+define wide_scored_run
+mkdir -p $(WIDE_RUN)/$(1); base=$(WIDE_RUN)/$(1)/stim; export MTF_WIDE=1; \
+if ! { $(PYTHON) model/toysim.py $(2) --out $$base.hex && \
+  $(PYTHON) model/mtf_model.py $$base.hex --out $$base.exp && \
+  $(PYTHON) model/case_stim.py counts --stim $$base.hex > $$base.cnt; } > $$base.gen.log 2>&1; then \
+  echo "FAIL $(1) (stimulus, see $$base.gen.log)"; exit 1; fi; \
+if [ ! -f build/top_wide/build.ok ]; then echo "FAIL $(1) (tb_top top_wide build failed)"; exit 1; fi; \
+verdict=$$($(call run_bench,$(1)/bench,$$base.log,build/top_wide/obj/Vtb_top $(SIM_ARGS) +case=fit_accuracy +stim=$$base.hex)); \
+echo "$$verdict"; case "$$verdict" in PASS*) ;; *) exit 1 ;; esac; \
+grep '^SUMMARY' $$base.log; \
+if $(PYTHON) model/compare.py $$base.hex $${base}_tracks.out --double --print-misses > $$base.compare.log 2>&1; \
+then grep -v '^miss:' $$base.compare.log; echo "PASS $(1)"; \
+else grep -v '^miss:' $$base.compare.log | tail -n 12; echo "FAIL $(1) (model/compare.py, see $$base.compare.log)"; exit 1; fi
+endef
+
+fit-accuracy-wide efficiency-wide: RUN_TIMEOUT := 14400
+fit-accuracy-wide: top_wide-build
+	@$(call wide_scored_run,fit-accuracy-wide,--events 10000 --seed 11 --muons 1 --noise 0 --pt-min 1.5)
+
+efficiency-wide: top_wide-build
+	@$(call wide_scored_run,efficiency-wide,--events 2000 --seed 12 --muons 1 --noise 300 --pt-min 1.5)
+
+throughput-wide: top_wide/full_rate top_wide/fit_full_load top_wide/cand_cap
+	@grep -h '^SUMMARY' build/top_wide/full_rate.log build/top_wide/fit_full_load.log \
+	  build/top_wide/cand_cap.log
+
 # MUTANTS
 # dv/mutants/run.py runs the deliberate test bugs of dv/mutants/table.rst.
 # Each row is first planted alone in its own copy of rtl/ under
@@ -657,3 +759,4 @@ mutants/sby/%:
 
 clean:
 	rm -rf build/lint build/model build/unit build/top build/top_small build/elab build/ci build/cov
+	rm -rf build/top_wide build/top_wide_small build/wide_targets build/accuracy_wide

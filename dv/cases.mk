@@ -146,3 +146,19 @@ top/fit_accuracy: top-build $(FIT_INPUT)
 	if $(PYTHON) model/compare.py $(FIT_STIM) $(FIT_BASE)_tracks.out --double --print-misses > $$log 2>&1; \
 	then echo "PASS top/fit_accuracy"; \
 	else echo "FAIL top/fit_accuracy (model/compare.py, see $$log)"; tail -n 5 $$log | sed 's/^/  /'; exit 1; fi
+
+# WIDE BUILD
+# Each runs dv/tests/cases/wide_<case>.sh. The edge case's own intent (tracks
+# at zero, across the centre and in both edge columns, none saturated) is
+# checked on the model's beats by its script, because the bench's qpt_edges
+# check counts the default QPT LSB.
+WIDE_CASES += single_muon
+WIDE_CASES += qpt_edges
+WIDE_BENCH.qpt_edges := multi_muon
+WIDE_CASES += phi_edge
+WIDE_CASES += cand_cap
+WIDE_BENCH.cand_cap := readout_cap_over
+WIDE_CASES += full_rate
+WIDE_CASES += fit_full_load
+WIDE_SMALL_CASES += small_full_load
+top_wide/full_rate top_wide/fit_full_load: RUN_TIMEOUT := 3600
