@@ -140,7 +140,6 @@ CNT8_W = 8
 TRK_QPT_LSB = 0
 TRK_QPT_W = 17
 TRK_QPT_FRAC = 10 if WIDE else 11   # LSB = column / 2^TRK_QPT_FRAC
-VTX_QPT_SHIFT = TRK_QPT_FRAC - 1    # vertex weight index, half columns
 TRK_PHI0_LSB = 17
 TRK_PHI0_W = 18
 TRK_COT_LSB = 35

@@ -11,7 +11,7 @@ import mtf_formats as fmt
 from model.tests.test_formats import ROOT, read_defs
 
 SIZES = ["N_LANE", "N_LAYER", "N_STUB", "N_COL", "N_BIN", "N_CAND", "N_GEO_BANK", "COL_W",
-         "STUB_BEND_LSB", "BEND_W", "TRK_QPT_W", "TRK_QPT_FRAC", "VTX_QPT_SHIFT"]
+         "STUB_BEND_LSB", "BEND_W", "TRK_QPT_W", "TRK_QPT_FRAC"]
 
 
 def run_wide(code, small=False):
@@ -37,7 +37,6 @@ class DefaultBuildTest(unittest.TestCase):
 
     def test_default_formats_kept(self):
         self.assertEqual((fmt.N_COL, fmt.STUB_BEND_LSB, fmt.BEND_W, fmt.TRK_QPT_FRAC), (32, 0, 5, 11))
-        self.assertEqual(fmt.VTX_QPT_SHIFT, 10)
         self.assertEqual(regs.ID_VALUE, 0x4D544631)
         self.assertEqual(regs.ms_addr(1, 5, 1), 0x1000 + 8 * (32 + 5) + 4)
         cfg = regs.Config()
@@ -53,10 +52,12 @@ class SizesTest(unittest.TestCase):
         for small in (False, True):
             sizes = self.sizes(small)
             defs = read_defs(small=small, wide=True)
-            defs["VTX_QPT_SHIFT"] = defs["TRK_QPT_FRAC"] - 1
             for name in SIZES:
                 self.assertEqual(sizes[name], defs[name], f"{name}, small {small}")
             self.assertEqual(sizes["N_COL"], 8 if small else 64)
+            # the vertex weight index, min(31, |QPT| >>> 9), counts half columns
+            self.assertEqual(defs["VTX_QPT_SHIFT"], 9)
+            self.assertEqual(sizes["TRK_QPT_FRAC"] - 1, 9)
 
     def test_ms_window_matches_rtl(self):
         defs = read_defs(wide=True)
