@@ -439,6 +439,99 @@ unknown flop values, with 1,248 output beats equal to the model's in 184 s
 On the netlist only the first three events have been run (see
 `Gate level`_).
 
+Wide build
+~~~~~~~~~~
+
+``MTF_WIDE=1`` in the environment selects the wide build in ``model/``, as
+the define does in ``rtl/mtf_defs.vh``, and with ``MTF_SMALL=1`` the small
+wide configuration of 8 columns. The model then reads the bend from bits
+``[38:32]``, centres the bend window on column 32, votes and reads out 64
+columns with the wider scan order, writes ``QPT`` at 1/1024 column, maps the
+scattering table at 64 columns per layer with 18-bit r-phi entries, clamps
+the r-phi variance at ``2^18 - 1`` and ``K`` at 196,607, refuses a larger
+``KF_KR`` write and reads ``ID`` as ``0x4D544657``. The vertex model takes
+its weight index from ``TRK_QPT_FRAC``, so it gives ``|QPT| >>> 9`` in this
+build. Without the variable every output is unchanged. We checked this by
+generating the stimulus and expected files of nine default cases and two
+toy samples with their ``compare.py --double`` figures before and after the
+change, and they are identical.
+
+The toy detector keeps the column width and doubles the q/pT range to plus
+and minus 2/3 c/GeV, draws muons from 1.5 GeV/c, writes the 7-bit bend and
+keeps the module count of every layer. Its modules are wider, up to 1,450
+half-strips on the outer layer, so that a 1.5 GeV/c track at either edge of
+the owned phi range still crosses the outer layers. The map needs 1,024
+geometry entries under the bank rule, as before. ``model/kf_tables.py``
+writes the scattering table at 64 columns and counts the entries it would
+clip. None is clipped, 60 of the 384 r-phi entries exceed 65,535 and the
+largest is 190,971.
+
+``model/tests/test_wide.py`` runs the wide model in a separate process and
+checks values worked out by hand from the specification: the sizes and
+formats against ``rtl/mtf_defs.vh`` at both sizes, a stub beat and its bend
+window at the edges, the phi0 bins of a stub with one bin per column, the
+keep and rank rule across columns 31 and 32 and at columns 0 and 63, the cap
+with 30 kept cells in each half, the ``QPT`` of a fit that stays at the seed
+of columns 0 and 63, the ``MS`` addresses, widths and variance clamp, the
+``KF_KR`` range, the toy geometry and table, and toy muons of both charges in
+the edge columns with ``SAT`` clear.
+
+The bench is built with ``-DMTF_WIDE`` into ``build/top_wide/`` and with
+both defines into ``build/top_wide_small/``. The cases are listed in
+``WIDE_CASES`` and ``WIDE_SMALL_CASES`` (``dv/cases.mk``), run as ``make
+top_wide/<case>`` and ``make top_wide_small/<case>``, and are part of
+``make test``. Each script ``dv/tests/cases/wide_<case>.sh`` exports
+``MTF_WIDE=1`` and writes the stimulus, the expected beats and the exact
+counts. Every output beat is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Case
+     - Bench checks of
+     - Stimulus
+   * - ``single_muon``
+     - ``single_muon``
+     - 20 events of one toy muon from 1.5 to 100 GeV/c
+   * - ``qpt_edges``
+     - ``multi_muon``
+     - Five runs of 8 events of two muons and 50 noise stubs, at q/pT 0,
+       plus and minus 0.01 c/GeV (columns 31 and 32) and plus and minus
+       0.665 c/GeV (1.504 GeV/c, columns 0 and 63)
+   * - ``phi_edge``
+     - ``phi_edge``
+     - 30 events of three muons within a bin of the owned range's edges
+   * - ``cand_cap``
+     - ``readout_cap_over``
+     - 40 events of 64 toy muons over phi0, each kept only if the model
+       keeps more than 24 cells in each half of the array
+   * - ``full_rate``
+     - ``full_rate``
+     - 1,000 events of 384 stubs in consecutive slots
+   * - ``fit_full_load``
+     - ``fit_full_load``
+     - 1,000 events of 48 six-layer fit jobs
+   * - ``small_full_load`` (small wide)
+     - ``small_full_load``
+     - 200 events with both lanes full
+
+The bench's own ``qpt_edges`` check counts the default ``QPT`` LSB, so the
+edge case runs with the checks of ``multi_muon`` and its script checks the
+intent on the model's beats instead: a track within a column of zero on
+each side, tracks in columns 31 and 32, a track in each edge column, and no
+``SAT`` in any track or header.
+
+The wide targets are make targets outside CI: ``make accuracy-wide`` (the
+model alone, as ``make accuracy``), ``make fit-accuracy-wide`` (the bench on
+10,000 muons from 1.5 to 100 GeV/c, scored by ``compare.py --double``),
+``make efficiency-wide`` (the bench on 2,000 events of one muon and 300 noise
+stubs) and ``make throughput-wide`` (the worst latencies of the wide
+``full_rate``, ``fit_full_load`` and ``cand_cap``). The wide build keeps
+the schedule of the default build, so its worst latency by the
+specification is also 314 cycles after the last input trailer (``S + 298``
+against a trailer at ``S - 16``). The figures are in the README.
+
 Gate level
 ~~~~~~~~~~
 
