@@ -252,6 +252,79 @@ and ``M = COLLECT_MARGIN``, in 1/16 phi LSB::
 These are the phi values whose phi0 lies in bin ``j`` somewhere in column
 ``c``, for a stub at the nominal radius.
 
+Wide Hough array
+~~~~~~~~~~~~~~~~
+
+With ``MTF_WIDE`` the array has 64 columns of the same width and the same
+64 bins. Every rule of the two sections above holds with 64 columns in
+place of 32 and 32 in place of 16 as the centre. Column ``c`` (0 to 63)
+covers q/pT from ``(c - 32)`` to ``(c - 31)`` column widths, and a stub's
+phi0 at column edge ``m`` (0 to 64) is::
+
+   e(m) = 16 * phi + (m - 32) * inc
+
+The stub sets its lane bit in column ``c`` in the bins from ``b(c)`` to
+``b(c + 1)``, clipped to 0 to 63, if ``win_valid`` and
+``col_lo <= c <= col_hi``, where stub_fmt clamps the window to 0 to 63. The
+scan order is 31, 32, 30, 33, ..., 0, 63, so column ``c`` has scan position
+``p(c) = 2 (31 - c)`` for ``c <= 31`` and ``2 (c - 32) + 1`` otherwise.
+
+Suppression, ranking and the cap are those of the default build with this
+scan position:
+
+- A cell is kept if ``n >= HT_THRESH`` and none of its eight neighbours
+  inside the array has a greater count, or an equal count and an earlier key
+  ``(p(c'), j')``. Columns 31 and 32 are neighbours, and column 31 is the
+  earlier one. Elsewhere the neighbour nearer the centre is the earlier one.
+  Columns 0 and 63 and bins 0 and 63 have no neighbour outside the array.
+- Kept cells are ranked by count (greater first), then ``p(c)``, then bin,
+  and the first 24 are candidates.
+- The cap does not look at the halves. With more than 24 kept cells in each
+  half, the candidates are the first 24 of all kept cells of both halves in
+  the order above, ``N_CAND`` is 24 and ``CAND_OVF`` is set.
+
+The windows of a candidate are::
+
+   lo_l = j * 65536 - 2^21 - (c - 31) * inc_l - M
+   hi_l = (j + 1) * 65536 - 2^21 - 1 - (c - 32) * inc_l + M
+
+The hardware keeps the schedule of the default build. There, the two
+half-arrays are pipelines of 16 stages that run outward from the centre. A
+stub enters stage 0 a cycle after it arrives, and stage ``k`` holds the
+column pair ``(15 - k, 16 + k)``. The last stub of the window writes stage
+``k`` at the end of ``S_F + 37 + k``, and the readout reads stage ``k`` at
+``S_F + 38 + k``, one column pair per cycle, into a ranked store that takes
+the kept cells of both columns in one cycle. In the wide build each stage
+holds two column pairs, and stage ``k`` (0 to 15) holds columns
+``31 - 2k``, ``32 + 2k``, ``30 - 2k`` and ``33 + 2k``, in this scan order.
+Reading two columns a cycle would end the readout at ``S_F + 69``, too late
+for the ranked store and the windows by ``S_F + T_CAND_READY``, so the wide
+readout reads the four columns of one stage per cycle, also from
+``S_F + 38`` to ``S_F + 53``.
+
+- Each stage holds one full phi0 edge per half and lane, at the edge between
+  its two columns of that half. One add of ``inc`` gives the outer edge, and
+  the edge passed to the next stage is the held edge plus or minus
+  ``2 inc``. No stage has more than one add in series, and no multiply.
+- The event-start marker clears the four columns of its page in each stage
+  as it enters the stage (R9), so a cell is zero when the wave of a new event
+  first writes it.
+- The ranked store takes the kept cells of the four columns of a cycle, in
+  scan order and then by bin, so they arrive in key order. At most 32 cells
+  of a column are kept, because two adjacent cells of a column never both
+  are. Each cycle ranks up to 128 new cells against the store in three
+  stages (counts of equal-count cells before each cell, then class offsets)
+  and places them in a fourth, as the default store does with 64.
+- ``T_CAND_READY`` and every later offset are unchanged, and no pipeline
+  stage is added, so the stub buffer's banks and the output latency are as
+  in the default build. The Hough page is held from 0 to about 70 cycles
+  after ``S_F``, as before.
+
+The two pages hold 2 x 4,096 cells of 12-bit lane masks, 98 kbit of flops.
+The small wide configuration (``MTF_WIDE`` with ``MTF_SMALL``) has 8
+columns of 8 bins in two stages: stage 0 holds columns 3, 4, 2 and 5, and
+stage 1 columns 1, 6, 0 and 7, which is the scan order.
+
 Stub collection
 ~~~~~~~~~~~~~~~
 
