@@ -108,6 +108,8 @@ lint-none:
 UNIT_TESTS :=
 UNIT_TESTS += kf
 UNIT_TESTS += ht
+UNIT_TESTS += ht_wide
+UNIT_TOP.ht_wide := tb_ht
 UNIT_TESTS += regs
 UNIT_TESTS += kf_small
 UNIT_TOP.kf_small := tb_kf

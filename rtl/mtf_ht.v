@@ -23,8 +23,13 @@ module mtf_ht (
 
   `include "mtf_defs.vh"
 
+`ifdef MTF_WIDE
+  localparam integer STAGE_PAIRS = 2;  // column pairs per wave stage and read
+`else
+  localparam integer STAGE_PAIRS = 1;
+`endif
   localparam integer PAIR_W = COL_W - 1;
-  localparam integer COLUMN_W = N_LANE * N_BIN;
+  localparam integer STAGE_W = STAGE_PAIRS * N_LANE * N_BIN;
 
   // PORTS
   input wire clk;
@@ -47,14 +52,14 @@ module mtf_ht (
   output wire [N_CAND*CREC_W-1:0] m_cand_data;
 
   // ARRAY
-  wire                evt_start;
-  wire [   TAG_W-1:0] evt_tag;
-  wire                evt_page;
-  wire                rd_en;
-  wire                rd_page;
-  wire [  PAIR_W-1:0] rd_pair;
-  wire [COLUMN_W-1:0] rd_lower;
-  wire [COLUMN_W-1:0] rd_upper;
+  wire               evt_start;
+  wire [  TAG_W-1:0] evt_tag;
+  wire               evt_page;
+  wire               rd_en;
+  wire               rd_page;
+  wire [ PAIR_W-1:0] rd_pair;
+  wire [STAGE_W-1:0] rd_lower;
+  wire [STAGE_W-1:0] rd_upper;
 
   mtf_ht_array u_array (
       .clk        (clk),

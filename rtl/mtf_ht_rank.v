@@ -1,4 +1,4 @@
-// Ranked store of the kept Hough cells of one event, filled one column pair per cycle.
+// Ranked store of the kept Hough cells of one event, filled one wave stage per cycle.
 
 module mtf_ht_rank (
     clk,
@@ -18,14 +18,19 @@ module mtf_ht_rank (
 
   `include "mtf_defs.vh"
 
+`ifdef MTF_WIDE
+  localparam integer STAGE_PAIRS = 2;  // column pairs per cycle
+`else
+  localparam integer STAGE_PAIRS = 1;
+`endif
   localparam integer N_COL_PAIR = N_COL / 2;
   localparam integer PAIR_W = COL_W - 1;
   localparam integer CELL_COUNT_W = CR_WIN_LSB - CR_COUNT_LSB;
   localparam integer N_CLASS = N_LAYER;  // kept cells have a count of 1 to N_LAYER
   localparam integer ITEM_W = CR_WIN_LSB;  // {count, bin, col} as in the candidate record
-  localparam integer N_SRC = N_BIN;  // bin pairs of the lower column, then of the upper one
-  localparam integer HALF_SRC = N_BIN / 2;
-  localparam integer GROUP = 8;
+  localparam integer N_SRC = STAGE_PAIRS * N_BIN;  // bin pairs of each column in scan order
+  localparam integer HALF_SRC = N_BIN / 2;  // sources of one column
+  localparam integer GROUP = 8 * STAGE_PAIRS;
   localparam integer N_GROUP = N_SRC / GROUP;
   localparam integer LOCAL_W = $clog2(GROUP);
   localparam integer GROUP_TOTAL_W = $clog2(GROUP + 1);
@@ -44,7 +49,7 @@ module mtf_ht_rank (
   input wire s_valid;
   input wire s_first;
   input wire s_last;
-  input wire [PAIR_W-1:0] s_pair;
+  input wire [PAIR_W-1:0] s_pair;  // first pair of the stage
   input wire [N_SRC-1:0] s_kept;
   input wire [N_SRC-1:0] s_odd;  // the kept cell of a bin pair is the upper bin
   input wire [N_SRC*CELL_COUNT_W-1:0] s_count;
@@ -72,7 +77,7 @@ module mtf_ht_rank (
   endfunction
 
   // LOCAL PREFIX
-  // Each source learns how many kept sources of its own count precede it in its group of 8.
+  // Each source learns how many kept sources of its own count precede it in its group.
   reg                                     a_valid_reg;
   reg                                     a_first_reg;
   reg                                     a_last_reg;
@@ -274,7 +279,7 @@ module mtf_ht_rank (
   // PLACE
   // Every place of the list takes at most one item: an old item moved down past the new cells
   // of greater count, or a new cell. Items pushed past N_CAND are dropped. Each place is an
-  // AND-OR select of 64 sources and 24 held items, 14 bits wide.
+  // AND-OR select of the sources (64, or 128 in the wide build) and 24 held items.
   reg [N_CAND*ITEM_W-1:0] list_reg;
   reg [N_CLASS*SAT_W-1:0] at_least_reg;  // items held with a count >= level
   reg [        SAT_W-1:0] total_reg;  // kept cells of the event, saturated at N_CAND + 1
@@ -311,11 +316,12 @@ module mtf_ht_rank (
       end
       item = {ITEM_W{1'b0}};
       item[CR_COUNT_LSB+:CELL_COUNT_W] = count;
-      if (source < HALF_SRC) begin
-        item[CR_COL_LSB+:COL_W] = LOWER_BASE - {1'b0, c_pair_reg};
+      // Bit BIN_W - 1 of a source picks the half, and the bits above it the pair in the stage.
+      if (source % N_BIN < HALF_SRC) begin
+        item[CR_COL_LSB+:COL_W] = LOWER_BASE - {1'b0, c_pair_reg} - source[BIN_W+:COL_W];
         item[CR_BIN_LSB+:BIN_W] = {source[BIN_W-2:0], c_odd_reg[source]};
       end else begin
-        item[CR_COL_LSB+:COL_W] = UPPER_BASE + {1'b0, c_pair_reg};
+        item[CR_COL_LSB+:COL_W] = UPPER_BASE + {1'b0, c_pair_reg} + source[BIN_W+:COL_W];
         item[CR_BIN_LSB+:BIN_W] = {source[BIN_W-2:0], c_odd_reg[source]};
       end
       for (place = 0; place < N_CAND; place = place + 1) begin

@@ -27,16 +27,26 @@ module mtf_ht_readout (
 
   `include "mtf_defs.vh"
 
+`ifdef MTF_WIDE
+  localparam integer STAGE_PAIRS = 2;  // column pairs read per cycle
+`else
+  localparam integer STAGE_PAIRS = 1;
+`endif
   localparam integer N_COL_PAIR = N_COL / 2;
+  localparam integer N_STAGE = N_COL_PAIR / STAGE_PAIRS;
+  localparam integer STAGE_SHIFT = $clog2(STAGE_PAIRS);
   localparam integer PAIR_W = COL_W - 1;
   localparam integer COLUMN_W = N_LANE * N_BIN;
+  localparam integer STAGE_W = STAGE_PAIRS * COLUMN_W;  // pair p at p * COLUMN_W
   localparam integer CELL_COUNT_W = CR_WIN_LSB - CR_COUNT_LSB;
   localparam integer COUNT_COL_W = N_BIN * CELL_COUNT_W;
   localparam integer HALF_BIN = N_BIN / 2;
+  localparam integer STAGE_COUNT_W = STAGE_PAIRS * COUNT_COL_W;
+  localparam integer N_SRC = STAGE_PAIRS * N_BIN;  // bin pairs of the columns in scan order
 
   // SCHEDULE, CYCLES AFTER S_F
-  // The last stub of the window is registered at S_F + 36 and written into column pair k at
-  // the end of S_F + 37 + k, so pair k is read at READ_START + k. The array takes the
+  // The last stub of the window is registered at S_F + 36 and written into wave stage k at
+  // the end of S_F + 37 + k, so stage k is read at READ_START + k. The array takes the
   // request one cycle earlier.
   localparam integer EVT_DELAY = 1;  // s_evt_start
   localparam integer READ_START = T_STUB_CLOSE + 3;
@@ -47,11 +57,11 @@ module mtf_ht_readout (
   localparam integer WAIT_FIRST_INT = EVT_DELAY + 1;
   localparam integer LAUNCH_INT = REQUEST_START - 1;
   localparam integer LAST_STEP_INT = OUT_STEP - 1;
-  localparam integer LAST_PAIR_INT = N_COL_PAIR - 1;
+  localparam integer LAST_PAIR_INT = N_COL_PAIR - STAGE_PAIRS;  // first pair of the last stage
   localparam [WAIT_W-1:0] WAIT_FIRST = WAIT_FIRST_INT[WAIT_W-1:0];
   localparam [WAIT_W-1:0] LAUNCH = LAUNCH_INT[WAIT_W-1:0];
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INT[STEP_W-1:0];
-  localparam [STEP_W-1:0] READ_STEPS = N_COL_PAIR[STEP_W-1:0];
+  localparam [STEP_W-1:0] READ_STEPS = N_STAGE[STEP_W-1:0];
   localparam [PAIR_W-1:0] LAST_PAIR = LAST_PAIR_INT[PAIR_W-1:0];
 
   // PORTS
@@ -70,8 +80,8 @@ module mtf_ht_readout (
   output wire rd_en;
   output wire rd_page;
   output wire [PAIR_W-1:0] rd_pair;
-  input wire [COLUMN_W-1:0] rd_lower;
-  input wire [COLUMN_W-1:0] rd_upper;
+  input wire [STAGE_W-1:0] rd_lower;
+  input wire [STAGE_W-1:0] rd_upper;
   output reg m_cand_valid;
   output reg [TAG_W-1:0] m_cand_tag;
   output reg [NCAND_W-1:0] m_cand_count;
@@ -143,7 +153,7 @@ module mtf_ht_readout (
 
   assign rd_en   = seq_active_reg && seq_step_reg < READ_STEPS;
   assign rd_page = seq_page_reg;
-  assign rd_pair = seq_step_reg[PAIR_W-1:0];
+  assign rd_pair = seq_step_reg[PAIR_W-1:0] << STAGE_SHIFT;
 
   // GOOD LANES
   reg [N_LANE-1:0] good_reg;
@@ -156,39 +166,44 @@ module mtf_ht_readout (
     end
   end
 
-  wire                   unused_good_tag = ^s_good_tag;
+  wire                     unused_good_tag = ^s_good_tag;
 
   // LAYER COUNTS
-  // Counts of three pairs are held: the pair being evaluated and both neighbours. The cycle
-  // after the last pair reads nothing, which gives the last pair an empty outer neighbour.
-  reg                    read_real_reg;
-  reg  [     PAIR_W-1:0] read_pair_reg;
-  reg                    count0_real_reg;
-  reg                    count1_real_reg;
-  reg  [     PAIR_W-1:0] count0_pair_reg;
-  reg  [     PAIR_W-1:0] count1_pair_reg;
-  reg  [COUNT_COL_W-1:0] count0_lower_reg;
-  reg  [COUNT_COL_W-1:0] count0_upper_reg;
-  reg  [COUNT_COL_W-1:0] count1_lower_reg;
-  reg  [COUNT_COL_W-1:0] count1_upper_reg;
-  reg  [COUNT_COL_W-1:0] count2_lower_reg;
-  reg  [COUNT_COL_W-1:0] count2_upper_reg;
+  // Counts of three stages are held: the stage being evaluated and both neighbours. The cycle
+  // after the last stage reads nothing, which gives its outer pair an empty outer neighbour.
+  reg                      read_real_reg;
+  reg  [       PAIR_W-1:0] read_pair_reg;
+  reg                      count0_real_reg;
+  reg                      count1_real_reg;
+  reg  [       PAIR_W-1:0] count0_pair_reg;
+  reg  [       PAIR_W-1:0] count1_pair_reg;
+  reg  [STAGE_COUNT_W-1:0] count0_lower_reg;
+  reg  [STAGE_COUNT_W-1:0] count0_upper_reg;
+  reg  [STAGE_COUNT_W-1:0] count1_lower_reg;
+  reg  [STAGE_COUNT_W-1:0] count1_upper_reg;
+  reg  [  COUNT_COL_W-1:0] count2_lower_reg;  // outer pair of the earlier stage
+  reg  [  COUNT_COL_W-1:0] count2_upper_reg;
 
-  reg  [COUNT_COL_W-1:0] read_lower_count;
-  reg  [COUNT_COL_W-1:0] read_upper_count;
+  reg  [STAGE_COUNT_W-1:0] read_lower_count;
+  reg  [STAGE_COUNT_W-1:0] read_upper_count;
 
   always @* begin : read_counts
+    integer stage_pair;
     integer bin;
     integer lane;
     reg [N_LANE-1:0] lower_lanes;
     reg [N_LANE-1:0] upper_lanes;
-    for (bin = 0; bin < N_BIN; bin = bin + 1) begin
-      for (lane = 0; lane < N_LANE; lane = lane + 1) begin
-        lower_lanes[lane] = rd_lower[lane*N_BIN+bin];
-        upper_lanes[lane] = rd_upper[lane*N_BIN+bin];
+    for (stage_pair = 0; stage_pair < STAGE_PAIRS; stage_pair = stage_pair + 1) begin
+      for (bin = 0; bin < N_BIN; bin = bin + 1) begin
+        for (lane = 0; lane < N_LANE; lane = lane + 1) begin
+          lower_lanes[lane] = rd_lower[stage_pair*COLUMN_W+lane*N_BIN+bin];
+          upper_lanes[lane] = rd_upper[stage_pair*COLUMN_W+lane*N_BIN+bin];
+        end
+        read_lower_count[(stage_pair*N_BIN+bin)*CELL_COUNT_W+:CELL_COUNT_W] =
+            layer_count(lower_lanes & good_reg);
+        read_upper_count[(stage_pair*N_BIN+bin)*CELL_COUNT_W+:CELL_COUNT_W] =
+            layer_count(upper_lanes & good_reg);
       end
-      read_lower_count[bin*CELL_COUNT_W+:CELL_COUNT_W] = layer_count(lower_lanes & good_reg);
-      read_upper_count[bin*CELL_COUNT_W+:CELL_COUNT_W] = layer_count(upper_lanes & good_reg);
     end
   end
 
@@ -212,45 +227,75 @@ module mtf_ht_readout (
     count0_upper_reg <= read_upper_count;
     count1_lower_reg <= count0_lower_reg;
     count1_upper_reg <= count0_upper_reg;
-    count2_lower_reg <= count1_lower_reg;
-    count2_upper_reg <= count1_upper_reg;
+    count2_lower_reg <= count1_lower_reg[(STAGE_PAIRS-1)*COUNT_COL_W+:COUNT_COL_W];
+    count2_upper_reg <= count1_upper_reg[(STAGE_PAIRS-1)*COUNT_COL_W+:COUNT_COL_W];
   end
 
   // SUPPRESSION
-  // Columns 15 and 16 are each other's neighbours. Elsewhere the inner neighbour of a column
-  // is earlier in the scan and the outer one later.
-  wire             first_pair = count1_pair_reg == {PAIR_W{1'b0}};
-  wire [N_BIN-1:0] kept_lower;
-  wire [N_BIN-1:0] kept_upper;
+  // The two centre columns are each other's neighbours. Elsewhere the inner neighbour of a
+  // column is earlier in the scan and the outer one later. Within a stage the neighbours of
+  // a pair are the pairs before and after it, and the first and last pairs reach into the
+  // stages on either side.
+  wire                         first_pair = count1_pair_reg == {PAIR_W{1'b0}};
+  wire [STAGE_PAIRS*N_BIN-1:0] kept_lower;
+  wire [STAGE_PAIRS*N_BIN-1:0] kept_upper;
 
-  mtf_ht_suppress u_suppress_lower (
-      .thresh       (cfg_ht_thresh),
-      .cur_count    (count1_lower_reg),
-      .earlier_count(first_pair ? {COUNT_COL_W{1'b0}} : count2_lower_reg),
-      .later_count  (count0_lower_reg),
-      .extra_count  (first_pair ? count1_upper_reg : {COUNT_COL_W{1'b0}}),
-      .kept         (kept_lower)
-  );
+  genvar pair;
+  generate
+    for (pair = 0; pair < STAGE_PAIRS; pair = pair + 1) begin : gen_pair
+      wire [COUNT_COL_W-1:0] lower_count = count1_lower_reg[pair*COUNT_COL_W+:COUNT_COL_W];
+      wire [COUNT_COL_W-1:0] upper_count = count1_upper_reg[pair*COUNT_COL_W+:COUNT_COL_W];
+      wire [COUNT_COL_W-1:0] lower_inner;
+      wire [COUNT_COL_W-1:0] upper_inner;
+      wire [COUNT_COL_W-1:0] lower_outer;
+      wire [COUNT_COL_W-1:0] upper_outer;
 
-  mtf_ht_suppress u_suppress_upper (
-      .thresh       (cfg_ht_thresh),
-      .cur_count    (count1_upper_reg),
-      .earlier_count(first_pair ? count1_lower_reg : count2_upper_reg),
-      .later_count  (count0_upper_reg),
-      .extra_count  ({COUNT_COL_W{1'b0}}),
-      .kept         (kept_upper)
-  );
+      if (pair == 0) begin : gen_inner
+        assign lower_inner = first_pair ? {COUNT_COL_W{1'b0}} : count2_lower_reg;
+        assign upper_inner = first_pair ? count1_lower_reg[0+:COUNT_COL_W] : count2_upper_reg;
+      end else begin : gen_inner
+        assign lower_inner = count1_lower_reg[(pair-1)*COUNT_COL_W+:COUNT_COL_W];
+        assign upper_inner = count1_upper_reg[(pair-1)*COUNT_COL_W+:COUNT_COL_W];
+      end
+
+      if (pair == STAGE_PAIRS - 1) begin : gen_outer
+        assign lower_outer = count0_lower_reg[0+:COUNT_COL_W];
+        assign upper_outer = count0_upper_reg[0+:COUNT_COL_W];
+      end else begin : gen_outer
+        assign lower_outer = count1_lower_reg[(pair+1)*COUNT_COL_W+:COUNT_COL_W];
+        assign upper_outer = count1_upper_reg[(pair+1)*COUNT_COL_W+:COUNT_COL_W];
+      end
+
+      mtf_ht_suppress u_suppress_lower (
+          .thresh       (cfg_ht_thresh),
+          .cur_count    (lower_count),
+          .earlier_count(lower_inner),
+          .later_count  (lower_outer),
+          .extra_count  (pair == 0 && first_pair ? upper_count : {COUNT_COL_W{1'b0}}),
+          .kept         (kept_lower[pair*N_BIN+:N_BIN])
+      );
+
+      mtf_ht_suppress u_suppress_upper (
+          .thresh       (cfg_ht_thresh),
+          .cur_count    (upper_count),
+          .earlier_count(upper_inner),
+          .later_count  (upper_outer),
+          .extra_count  ({COUNT_COL_W{1'b0}}),
+          .kept         (kept_upper[pair*N_BIN+:N_BIN])
+      );
+    end
+  endgenerate
 
   // BIN PAIRS
   // Two cells next to each other in a column are never both kept, so each bin pair gives at
-  // most one source to the store.
-  reg                   pick_valid_reg;
-  reg                   pick_first_reg;
-  reg                   pick_last_reg;
-  reg [     PAIR_W-1:0] pick_pair_reg;
-  reg [      N_BIN-1:0] pick_kept_reg;
-  reg [      N_BIN-1:0] pick_odd_reg;
-  reg [COUNT_COL_W-1:0] pick_count_reg;
+  // most one source to the store. The sources of a stage are its columns in scan order.
+  reg                     pick_valid_reg;
+  reg                     pick_first_reg;
+  reg                     pick_last_reg;
+  reg [       PAIR_W-1:0] pick_pair_reg;
+  reg [        N_SRC-1:0] pick_kept_reg;
+  reg [        N_SRC-1:0] pick_odd_reg;
+  reg [STAGE_COUNT_W-1:0] pick_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,20 +306,27 @@ module mtf_ht_readout (
   end
 
   always @(posedge clk) begin : bin_pairs
+    integer stage_pair;
     integer source;
     integer even;
-    for (source = 0; source < HALF_BIN; source = source + 1) begin
-      even = 2 * source;
-      pick_kept_reg[source] <= kept_lower[even] | kept_lower[even+1];
-      pick_odd_reg[source] <= kept_lower[even+1];
-      pick_count_reg[source*CELL_COUNT_W+:CELL_COUNT_W] <= kept_lower[even+1] ?
-          count1_lower_reg[(even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
-          count1_lower_reg[even*CELL_COUNT_W+:CELL_COUNT_W];
-      pick_kept_reg[HALF_BIN+source] <= kept_upper[even] | kept_upper[even+1];
-      pick_odd_reg[HALF_BIN+source] <= kept_upper[even+1];
-      pick_count_reg[(HALF_BIN+source)*CELL_COUNT_W+:CELL_COUNT_W] <= kept_upper[even+1] ?
-          count1_upper_reg[(even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
-          count1_upper_reg[even*CELL_COUNT_W+:CELL_COUNT_W];
+    integer lower;
+    integer upper;
+    for (stage_pair = 0; stage_pair < STAGE_PAIRS; stage_pair = stage_pair + 1) begin
+      for (source = 0; source < HALF_BIN; source = source + 1) begin
+        even  = 2 * source;
+        lower = 2 * stage_pair * HALF_BIN + source;
+        upper = lower + HALF_BIN;
+        pick_kept_reg[lower] <= kept_lower[stage_pair*N_BIN+even] | kept_lower[stage_pair*N_BIN+even+1];
+        pick_odd_reg[lower] <= kept_lower[stage_pair*N_BIN+even+1];
+        pick_count_reg[lower*CELL_COUNT_W+:CELL_COUNT_W] <= kept_lower[stage_pair*N_BIN+even+1] ?
+            count1_lower_reg[(stage_pair*N_BIN+even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
+            count1_lower_reg[(stage_pair*N_BIN+even)*CELL_COUNT_W+:CELL_COUNT_W];
+        pick_kept_reg[upper] <= kept_upper[stage_pair*N_BIN+even] | kept_upper[stage_pair*N_BIN+even+1];
+        pick_odd_reg[upper] <= kept_upper[stage_pair*N_BIN+even+1];
+        pick_count_reg[upper*CELL_COUNT_W+:CELL_COUNT_W] <= kept_upper[stage_pair*N_BIN+even+1] ?
+            count1_upper_reg[(stage_pair*N_BIN+even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
+            count1_upper_reg[(stage_pair*N_BIN+even)*CELL_COUNT_W+:CELL_COUNT_W];
+      end
     end
     pick_first_reg <= first_pair;
     pick_last_reg  <= count1_pair_reg == LAST_PAIR;

@@ -16,8 +16,16 @@ module mtf_ht_chk (
 
   `include "mtf_defs.vh"
 
+`ifdef MTF_WIDE
+  localparam integer STAGE_PAIRS = 2;  // column pairs per wave stage and read
+`else
+  localparam integer STAGE_PAIRS = 1;
+`endif
   localparam integer N_COL_PAIR = N_COL / 2;
+  localparam integer N_STAGE = N_COL_PAIR / STAGE_PAIRS;
   localparam integer COLUMN_W = N_LANE * N_BIN;
+  localparam integer STAGE_W = STAGE_PAIRS * COLUMN_W;
+  localparam integer N_SRC = STAGE_PAIRS * N_BIN;
   localparam integer CELL_COUNT_W = CR_WIN_LSB - CR_COUNT_LSB;
   localparam integer ITEM_W = CR_WIN_LSB;
   localparam integer KEY_W = CELL_COUNT_W + COL_W + BIN_W;
@@ -123,26 +131,26 @@ module mtf_ht_chk (
   else $error("records still being built at the output");
 
   // ARRAY
-  // A pair is cleared by the marker of its page, so right after the marker has passed the
-  // pair holds exactly the votes written with it.
+  // A stage is cleared by the marker of its page, so right after the marker has passed the
+  // stage holds exactly the votes written with it.
 
-  for (genvar stage = 0; stage < N_COL_PAIR; stage++) begin : gen_stage
+  for (genvar stage = 0; stage < N_STAGE; stage++) begin : gen_stage
     wire start = u_array.gen_stage[stage].start_reg;
     wire page = u_array.gen_stage[stage].page_sel_reg;
     wire writing = start || u_array.gen_stage[stage].active_reg != '0;
-    wire [COLUMN_W-1:0] lower_vote = u_array.gen_stage[stage].lower_vote;
-    wire [COLUMN_W-1:0] upper_vote = u_array.gen_stage[stage].upper_vote;
-    wire [COLUMN_W-1:0] lower0 = u_array.gen_stage[stage].gen_page[0].lower_reg;
-    wire [COLUMN_W-1:0] upper0 = u_array.gen_stage[stage].gen_page[0].upper_reg;
-    wire [COLUMN_W-1:0] lower1 = u_array.gen_stage[stage].gen_page[1].lower_reg;
-    wire [COLUMN_W-1:0] upper1 = u_array.gen_stage[stage].gen_page[1].upper_reg;
+    wire [STAGE_W-1:0] lower_vote = u_array.gen_stage[stage].lower_vote;
+    wire [STAGE_W-1:0] upper_vote = u_array.gen_stage[stage].upper_vote;
+    wire [STAGE_W-1:0] lower0 = u_array.gen_stage[stage].gen_page[0].lower_reg;
+    wire [STAGE_W-1:0] upper0 = u_array.gen_stage[stage].gen_page[0].upper_reg;
+    wire [STAGE_W-1:0] lower1 = u_array.gen_stage[stage].gen_page[1].lower_reg;
+    wire [STAGE_W-1:0] upper1 = u_array.gen_stage[stage].gen_page[1].upper_reg;
 
     // Registered here rather than through $past, which Verilator 5.052 sampled after the
     // edge for these hierarchical references.
     logic start_q;
     logic page_q;
-    logic [COLUMN_W-1:0] lower_vote_q;
-    logic [COLUMN_W-1:0] upper_vote_q;
+    logic [STAGE_W-1:0] lower_vote_q;
+    logic [STAGE_W-1:0] upper_vote_q;
 
     always_ff @(posedge clk) begin
       start_q <= start;
@@ -155,24 +163,46 @@ module mtf_ht_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         !(u_array.gen_stage[stage].read_page0_reg && writing && !page) &&
         !(u_array.gen_stage[stage].read_page1_reg && writing && page))
-    else $error("pair %0d read while its page is written", stage);
+    else $error("stage %0d read while its page is written", stage);
 
     read_one :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(u_array.gen_stage[stage].read_page0_reg && u_array.gen_stage[stage].read_page1_reg))
-    else $error("pair %0d read from both pages", stage);
+    else $error("stage %0d read from both pages", stage);
 
     page_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
         start_q |-> (page_q ? lower1 : lower0) == lower_vote_q &&
                     (page_q ? upper1 : upper0) == upper_vote_q)
-    else $error("pair %0d not cleared by the event marker", stage);
+    else $error("stage %0d not cleared by the event marker", stage);
   end
 
   read_schedule :
   assert property (@(posedge clk) disable iff (!rst_n)
       (u_readout.rd_en && u_readout.rd_pair == 0) == start_hist[READ_START-2])
   else $error("first pair not requested at S_F + %0d", READ_START - 1);
+
+  // Stages are read one a cycle from the centre outward, and the last one in the same cycle in
+  // both builds.
+  logic read_q;
+  logic [COL_W-2:0] read_pair_q;
+
+  always_ff @(posedge clk) begin
+    read_q <= u_readout.rd_en;
+    read_pair_q <= u_readout.rd_pair;
+  end
+
+  read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_readout.rd_en && u_readout.rd_pair != 0 |->
+      read_q && int'(u_readout.rd_pair) == int'(read_pair_q) + STAGE_PAIRS)
+  else $error("pair %0d read after pair %0d", u_readout.rd_pair, read_pair_q);
+
+  read_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_readout.rd_en && int'(u_readout.rd_pair) == N_COL_PAIR - STAGE_PAIRS) ==
+      start_hist[READ_START-2+N_STAGE-1])
+  else $error("last stage not requested at S_F + %0d", READ_START - 1 + N_STAGE - 1);
 
   good_outside_reads :
   assert property (@(posedge clk) disable iff (!rst_n) s_good_valid |-> !u_readout.rd_en)
@@ -184,15 +214,18 @@ module mtf_ht_chk (
       u_readout.launch |-> !u_readout.seq_active_reg)
   else $error("readout launched while the previous event is still read out");
 
-  kept_apart_lower :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (u_readout.kept_lower & (u_readout.kept_lower >> 1)) == '0)
-  else $error("two adjacent kept cells in one column");
+  for (genvar pair = 0; pair < STAGE_PAIRS; pair++) begin : gen_pair
+    wire [N_BIN-1:0] kept_lower = u_readout.kept_lower[pair*N_BIN+:N_BIN];
+    wire [N_BIN-1:0] kept_upper = u_readout.kept_upper[pair*N_BIN+:N_BIN];
 
-  kept_apart_upper :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (u_readout.kept_upper & (u_readout.kept_upper >> 1)) == '0)
-  else $error("two adjacent kept cells in one column");
+    kept_apart_lower :
+    assert property (@(posedge clk) disable iff (!rst_n) (kept_lower & (kept_lower >> 1)) == '0)
+    else $error("two adjacent kept cells in one column");
+
+    kept_apart_upper :
+    assert property (@(posedge clk) disable iff (!rst_n) (kept_upper & (kept_upper >> 1)) == '0)
+    else $error("two adjacent kept cells in one column");
+  end
 
   // RANKED STORE
   // Held items are in strictly increasing rank key: count down, then scan position, then bin.
@@ -223,6 +256,28 @@ module mtf_ht_chk (
         u_readout.u_rank.at_least_reg[(level-1)*NCAND_W+:NCAND_W])
     else $error("rank level counts not ordered");
   end
+
+  // Every kept cell of a stage is stored while there is room, and the total saturates one
+  // past the store.
+  wire [N_SRC-1:0] new_kept = u_readout.u_rank.c_kept_reg;
+  wire [NCAND_W-1:0] total = u_readout.u_rank.total_reg;
+  logic fill_q;
+  int held_expect;
+  int total_expect;
+
+  always_ff @(posedge clk) begin
+    fill_q <= u_readout.u_rank.c_valid_reg;
+    if (u_readout.u_rank.c_valid_reg) begin
+      held_expect  <= (u_readout.u_rank.c_first_reg ? 0 : int'(held)) + $countones(new_kept);
+      total_expect <= (u_readout.u_rank.c_first_reg ? 0 : int'(total)) + $countones(new_kept);
+    end
+  end
+
+  rank_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_q |-> int'(held) == (held_expect < N_CAND ? held_expect : N_CAND) &&
+                 int'(total) == (total_expect < N_CAND + 1 ? total_expect : N_CAND + 1))
+  else $error("store holds %0d of %0d kept cells, total %0d", held, held_expect, total);
 
   rank_held :
   assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= N_CAND)

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write the Hough unit bench vectors (stimulus and expected candidates) from the model.
 
-Usage: python3 dv/unit/ht/gen_vectors.py [--out dv/unit/ht/ht_vectors.txt]
+Usage: python3 dv/unit/ht/gen_vectors.py [--wide] [--model DIR] [--out FILE]
 
-Every expected value comes from model/mtf_front.py (ht_fill, ht_readout). The file is read
-by dv/unit/ht/tb_ht.sv. Line kinds:
+Every expected value comes from model/mtf_front.py (ht_fill, ht_readout), or from the model in
+DIR. With --wide the model runs with MTF_WIDE=1 and the file is the wide build's,
+dv/unit/ht/ht_wide_vectors.txt. The file is read by dv/unit/ht/tb_ht.sv. Line kinds:
 
   C thresh ht_kr margin r0 .. r5      configuration for the events that follow
   E name gap good_mask                new event, gap idle cycles after the previous slot
@@ -20,7 +21,13 @@ import random
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "..", "model"))
+PRE = argparse.ArgumentParser(add_help=False)
+PRE.add_argument("--wide", action="store_true")
+PRE.add_argument("--model", default=os.path.join(HERE, "..", "..", "..", "model"))
+PRE_ARGS, _ = PRE.parse_known_args()
+if PRE_ARGS.wide:
+    os.environ["MTF_WIDE"] = "1"
+sys.path.insert(0, os.path.abspath(PRE_ARGS.model))
 
 import mtf_config  # noqa: E402
 import mtf_formats as fmt  # noqa: E402
@@ -34,6 +41,11 @@ PHI_MAX = (1 << (fmt.PHI_W - 1)) - 1
 INC_MAX = (1 << fmt.INC_W) - 1
 BIN_PHI = 1 << fmt.PHI_BIN_SHIFT      # one bin in phi LSB
 COL_CENTRE = fmt.N_COL // 2
+WIDE_COLS = 64
+
+if PRE_ARGS.wide and fmt.N_COL != WIDE_COLS:
+    sys.exit(f"the model in {PRE_ARGS.model} has {fmt.N_COL} columns with MTF_WIDE=1, "
+             f"not {WIDE_COLS}")
 
 
 class Event:
@@ -281,6 +293,82 @@ def window_events(rng):
     return events
 
 
+# WIDE BUILD
+def wide_events(rng):
+    """Centre, stage boundaries, edges, a full stage and the cap across both halves."""
+    events = []
+    two = [0, 1]
+    ev = Event("wide_centre_tie", gap=CONFIG_GAP, config=make_config(thresh=2))
+    cell(ev, 31, 30, two)
+    cell(ev, 32, 30, two)
+    cell(ev, 31, 50, two)
+    cell(ev, 32, 51, two)
+    cell(ev, 32, 5, two)
+    cell(ev, 31, 4, two)
+    cell(ev, 31, 12, [0, 1, 2])
+    cell(ev, 32, 13, [0, 1, 2])
+    events.append(ev)
+    ev = Event("wide_stage_boundaries")
+    # 30 and 29 are the outer and inner columns of stages 0 and 1, 33 and 34 likewise
+    cell(ev, 30, 20, two)
+    cell(ev, 29, 20, two)
+    cell(ev, 33, 40, two)
+    cell(ev, 34, 41, two)
+    cell(ev, 31, 60, two)
+    cell(ev, 30, 61, two)
+    cell(ev, 33, 8, two)
+    cell(ev, 32, 9, two)
+    cell(ev, 2, 44, two)
+    cell(ev, 1, 45, [0, 1, 2])
+    cell(ev, 61, 25, [0, 1, 2])
+    cell(ev, 62, 26, two)
+    events.append(ev)
+    ev = Event("wide_edge_columns")
+    cell(ev, 0, 0, [0, 1, 2, 3])
+    cell(ev, 63, 63, [0, 1, 2, 3])
+    cell(ev, 0, 63, [2, 3, 4])
+    cell(ev, 63, 0, [2, 3, 4])
+    cell(ev, 1, 1, [0, 1, 2, 3])
+    cell(ev, 62, 62, [0, 1, 2, 3, 4])
+    events.append(ev)
+    ev = Event("wide_edge_increment", gap=CONFIG_GAP, config=make_config(thresh=1))
+    ev.add(4, stub(bin_phi(10), inc=700, col_lo=0, col_hi=0))
+    ev.add(5, stub(bin_phi(50), inc=700, col_lo=fmt.N_COL - 1, col_hi=fmt.N_COL - 1))
+    ev.add(6, stub(bin_phi(0, 0), inc=2000, col_lo=0, col_hi=5))
+    ev.add(7, stub(bin_phi(63, 4000), inc=2000, col_lo=58, col_hi=63))
+    ev.add(8, stub(bin_phi(32, 100), inc=1500))
+    ev.add(9, stub(bin_phi(20, 3000), inc=INC_MAX // 2, col_lo=25, col_hi=38))
+    events.append(ev)
+    ev = Event("wide_stage_sixty_four_kept", gap=CONFIG_GAP, config=make_config(thresh=4))
+    for k in range(fmt.N_BIN // 2):
+        layers = [0, 1, 2, 3, 4, 5] if k % 7 == 3 else [0, 1, 2, 3] if k % 3 else [1, 2, 3, 4, 5]
+        cell(ev, 21, 2 * k, layers, lane_of=lambda layer, k=k: k & 1)
+        cell(ev, 42, 2 * k + 1, layers[:4], lane_of=lambda layer, k=k: (k + 1) & 1)
+    events.append(ev)
+    ev = Event("wide_stage_all_columns", gap=CONFIG_GAP, config=make_config(thresh=1))
+    for k in range(fmt.N_BIN // 4):
+        cell(ev, 9, 4 * k, [k % fmt.N_LAYER])
+        cell(ev, 8, 4 * k + 2, [(k + 1) % fmt.N_LAYER])
+        cell(ev, 54, 4 * k + 1, [(k + 2) % fmt.N_LAYER])
+        cell(ev, 55, 4 * k + 3, [(k + 3) % fmt.N_LAYER])
+    events.append(ev)
+    cfg = make_config(thresh=3)
+    for per_half in (12, 13, 25, 30):
+        ev = Event(f"wide_cap_{per_half}_each_half", gap=CONFIG_GAP if per_half == 12 else 0,
+                   config=cfg if per_half == 12 else None)
+        for half in range(2):
+            blocks = rng.sample([(a, b) for a in range(COL_CENTRE // 3) for b in range(fmt.N_BIN // 3)],
+                                per_half)
+            for a, b in sorted(blocks):
+                col = 3 * a + rng.randrange(2) + (COL_CENTRE + 1 if half else 0)
+                bin_index = 3 * b + rng.randrange(2)
+                count = rng.choice([3, 4, 4, 5, 5, 6])
+                layers = rng.sample(range(fmt.N_LAYER), count)
+                cell(ev, col, bin_index, layers, lane_of=lambda layer: rng.randrange(2))
+        events.append(ev)
+    return events
+
+
 # RANDOM EVENTS
 def random_config(rng):
     radii = sorted(rng.randrange(5000, 36000) for _ in range(fmt.N_LAYER))
@@ -383,16 +471,21 @@ def write(events, path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", default=os.path.join(HERE, "ht_vectors.txt"))
+    parser.add_argument("--wide", action="store_true", help="vectors of the MTF_WIDE build")
+    parser.add_argument("--model", default=PRE_ARGS.model, help="model folder")
+    parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--random", type=int, default=60, help="random events")
     args = parser.parse_args()
+    out = args.out or os.path.join(HERE, "ht_wide_vectors.txt" if args.wide else "ht_vectors.txt")
     rng = random.Random(args.seed)
     events = (edge_events(rng) + tie_events(rng) + dense_column_events(rng) + overflow_events(rng)
-              + mask_events(rng) + page_events(rng) + reset_events(rng) + window_events(rng)
-              + random_events(rng, args.random))
-    kept = write(events, args.out)
-    print(f"{len(events)} events, {kept} candidates written to {args.out}")
+              + mask_events(rng) + page_events(rng) + reset_events(rng) + window_events(rng))
+    if args.wide:
+        events += wide_events(rng)
+    events += random_events(rng, args.random)
+    kept = write(events, out)
+    print(f"{len(events)} events, {kept} candidates written to {out}")
 
 
 if __name__ == "__main__":

@@ -344,7 +344,11 @@ module tb_ht;
   // RUN
   initial begin
     string path;
+`ifdef MTF_WIDE
+    if (!$value$plusargs("vectors=%s", path)) path = "dv/unit/ht/ht_wide_vectors.txt";
+`else
     if (!$value$plusargs("vectors=%s", path)) path = "dv/unit/ht/ht_vectors.txt";
+`endif
     load(path);
     if (events.size() == 0) fail("no events in the vectors");
     // An event in flight when a reset begins gives no output.

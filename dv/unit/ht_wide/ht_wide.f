@@ -1,0 +1,2 @@
++define+MTF_WIDE
+-f dv/unit/ht/ht.f
