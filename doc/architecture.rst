@@ -310,11 +310,15 @@ readout reads the four columns of one stage per cycle, also from
   as it enters the stage (R9), so a cell is zero when the wave of a new event
   first writes it.
 - The ranked store takes the kept cells of the four columns of a cycle, in
-  scan order and then by bin, so they arrive in key order. At most 32 cells
-  of a column are kept, because two adjacent cells of a column never both
-  are. Each cycle ranks up to 128 new cells against the store in three
-  stages (counts of equal-count cells before each cell, then class offsets)
-  and places them in a fourth, as the default store does with 64.
+  scan order and then by bin, so they arrive in key order. No two kept
+  cells are neighbours, so the store has one input per bin pair of a
+  column, 128 in all, and a stage gives at most 64 kept cells, because
+  columns ``31 - 2k`` and ``30 - 2k`` are adjacent, as are ``32 + 2k`` and
+  ``33 + 2k``. The inputs are ranked against each other and the store in
+  three stages (the kept inputs of equal count before each input, in groups
+  of 16 and then across the groups, then the offsets of the count classes)
+  and placed in a fourth, as the default store does with its 64 inputs in
+  groups of 8.
 - ``T_CAND_READY`` and every later offset are unchanged, and no pipeline
   stage is added, so the stub buffer's banks and the output latency are as
   in the default build. The Hough page is held from 0 to about 70 cycles
