@@ -59,10 +59,13 @@ class SizesTest(unittest.TestCase):
             self.assertEqual(defs["VTX_QPT_SHIFT"], 9)
             self.assertEqual(sizes["TRK_QPT_FRAC"] - 1, 9)
 
-    def test_ms_window_matches_rtl(self):
+    def test_ms_window_and_kf_kr_match_rtl(self):
         defs = read_defs(wide=True)
-        got = run_wide("print(json.dumps([regs.MS_LAYER_COLS, regs.MS_ENTRY_W[0]]))")
-        self.assertEqual(got, [defs["MS_COL_STRIDE"], defs["MS_ENTRY_W"]])
+        got = run_wide("print(json.dumps([regs.MS_LAYER_COLS, regs.MS_ENTRY_W[0], regs.KF_KR_MAX, "
+                       "fit.KR_MAX]))")
+        self.assertEqual(got, [defs["MS_COL_STRIDE"], defs["MS_ENTRY_W"], defs["KF_KR_MAX"],
+                               defs["KF_KR_MAX"]])
+        self.assertEqual(regs.KF_KR_MAX, read_defs()["KF_KR_MAX"])
 
 
 class StubBeatTest(unittest.TestCase):
