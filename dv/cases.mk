@@ -148,13 +148,10 @@ top/fit_accuracy: top-build $(FIT_INPUT)
 	else echo "FAIL top/fit_accuracy (model/compare.py, see $$log)"; tail -n 5 $$log | sed 's/^/  /'; exit 1; fi
 
 # WIDE BUILD
-# Each runs dv/tests/cases/wide_<case>.sh. The edge case's own intent (tracks
-# at zero, across the centre and in both edge columns, none saturated) is
-# checked on the model's beats by its script, because the bench's qpt_edges
-# check counts the default QPT LSB.
+# Each runs dv/tests/cases/wide_<case>.sh. The script of qpt_edges also checks
+# on the model's beats that no track or header of the case is saturated.
 WIDE_CASES += single_muon
 WIDE_CASES += qpt_edges
-WIDE_BENCH.qpt_edges := multi_muon
 WIDE_CASES += phi_edge
 WIDE_CASES += cand_cap
 WIDE_BENCH.cand_cap := readout_cap_over

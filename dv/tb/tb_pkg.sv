@@ -72,11 +72,15 @@ package tb_pkg;
   localparam integer LAYER_VAR_Z = 'h10;
   localparam integer REG_INV_DR = 'h200;  // + 4 p
   localparam integer REG_MS = 'h1000;  // + 4 (2 (32 l + c) + v)
-  localparam integer MS_LAYER_BYTES = 'h100;
+  localparam integer MS_LAYER_BYTES = 8 * MS_COL_STRIDE;
   localparam integer REG_GEO = 'h4000;  // + 16 e + 4 w
   localparam integer GEO_WORDS = 3;
 
+`ifdef MTF_WIDE
+  localparam logic [31:0] ID_VALUE = 32'h4D54_4657;
+`else
   localparam logic [31:0] ID_VALUE = 32'h4D54_4631;
+`endif
   localparam integer CTRL_EN_BIT = 0;
   localparam integer CTRL_RELOCK_BIT = 1;
   localparam integer CTRL_CNT_CLR_BIT = 2;
@@ -205,6 +209,10 @@ package tb_pkg;
         info.access = ACCESS_RW;
         info.name = "KF_KR";
         info.read_mask = (1 << HT_KR_W) - 1;
+`ifdef MTF_WIDE
+        info.field_mask = info.read_mask;
+        info.legal_high = KF_KR_MAX;
+`endif
       end
       REG_BANK_OWNER0, REG_BANK_OWNER1: begin
         info.access = ACCESS_RW;
@@ -279,7 +287,7 @@ package tb_pkg;
     end
 
     // SCATTERING TABLE
-    // The layer stride is 32 columns at every size.
+    // The layer stride is 32 columns at every size, 64 in the wide build.
     if (addr >= REG_MS && addr < REG_MS + MS_LAYER_BYTES * N_LAYER &&
         (addr - REG_MS) % MS_LAYER_BYTES < 8 * N_COL) begin
       info.access = ACCESS_TABLE;

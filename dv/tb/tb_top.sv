@@ -888,8 +888,8 @@ module tb_top;
         foreach (frames[i])
           foreach (frames[i].track[j]) begin
             count = abs_int(signed_field(frames[i].track[j], TRK_QPT_LSB, TRK_QPT_W));
-            if (count < 2048) low_qpt = 1'b1;
-            if (count >= (N_COL / 2 - 1) * 2048) edge_qpt = 1'b1;
+            if (count < (1 << TRK_QPT_FRAC)) low_qpt = 1'b1;
+            if (count >= (N_COL / 2 - 1) << TRK_QPT_FRAC) edge_qpt = 1'b1;
           end
         require(low_qpt && edge_qpt, "give tracks near q/pT zero and at the array edge");
       end
