@@ -182,13 +182,15 @@ class FitTest(unittest.TestCase):
     def test_ms_table_address_and_width(self):
         got = run_wide("""
             cfg = regs.Config()
-            oks = [cfg.write(regs.ms_addr(1, 5, 0), 0x3FFFF), cfg.write(regs.ms_addr(1, 5, 1), 0x3FFFF),
-                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7)]
+            oks = [cfg.write(regs.ms_addr(1, 5, 0), 0x3FFFF), cfg.write(regs.ms_addr(1, 5, 1), 0xFFFF),
+                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7), cfg.write(regs.ms_addr(1, 5, 1), 0x10000),
+                   cfg.write(regs.ms_addr(1, 5, 1), 0x2FFFF), cfg.write(regs.ms_addr(1, 6, 1), 0xFFFC0001)]
             print(json.dumps([regs.ms_addr(1, 5, 0), cfg.ms[1][5], cfg.ms[5][63][0], oks,
                               regs.ID_VALUE, cfg.read(0)]))
         """)
-        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, [True, True, True], 0x4D544657,
-                               0x4D544657])
+        # a r-z write that sets bit 16 or 17 is refused and leaves the entry
+        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, [True, True, True, False, False, True],
+                               0x4D544657, 0x4D544657])
 
     def test_kf_kr_range_and_clamp(self):
         # writes above 196,607 are refused; a larger K from a bench is clamped in the engine
@@ -210,7 +212,7 @@ class FitTest(unittest.TestCase):
             cfg.write(regs.layer_addr(2, "var_phi"), 0xFFFF)
             cfg.write(regs.layer_addr(2, "var_z"), 0xFFFF)
             cfg.write(regs.ms_addr(2, 40, 0), 0x3FFFF)
-            cfg.write(regs.ms_addr(2, 40, 1), 0x3FFFF)
+            cfg.write(regs.ms_addr(2, 40, 1), 0xFFFF)
             cfg.write(regs.ms_addr(2, 41, 0), 190971)
             print(json.dumps([fit.stub_variance(cfg, 2, 40, 0), fit.stub_variance(cfg, 2, 40, 1),
                               fit.stub_variance(cfg, 2, 41, 0), fit.stub_variance(cfg, 3, 0, 0)]))
