@@ -638,17 +638,6 @@ formal/%:
 formal-none:
 	@echo "FAIL formal (no formal/*.sby)"; exit 1
 
-# ACCURACY
-# The model alone against the double-precision fit: 10,000 toy muons from 3 to
-# 100 GeV/c without noise, and 1,000 events of one muon and 300 noise stubs.
-.PHONY: accuracy
-accuracy:
-	@mkdir -p build/accuracy
-	$(PYTHON) model/toysim.py --events 10000 --seed 11 --muons 1 --noise 0 --out build/accuracy/mu.hex
-	$(PYTHON) model/compare.py build/accuracy/mu.hex - --double
-	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
-	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
-
 # WIDE BUILD TARGETS
 # Outside CI, with MTF_WIDE=1 for the model. accuracy-wide is the model alone
 # as above, on muons from 1.5 to 100 GeV/c. fit-accuracy-wide and
@@ -693,6 +682,17 @@ efficiency-wide: top_wide-build
 throughput-wide: top_wide/full_rate top_wide/fit_full_load top_wide/cand_cap
 	@grep -h '^SUMMARY' build/top_wide/full_rate.log build/top_wide/fit_full_load.log \
 	  build/top_wide/cand_cap.log
+
+# ACCURACY
+# The model alone against the double-precision fit: 10,000 toy muons from 3 to
+# 100 GeV/c without noise, and 1,000 events of one muon and 300 noise stubs.
+.PHONY: accuracy
+accuracy:
+	@mkdir -p build/accuracy
+	$(PYTHON) model/toysim.py --events 10000 --seed 11 --muons 1 --noise 0 --out build/accuracy/mu.hex
+	$(PYTHON) model/compare.py build/accuracy/mu.hex - --double
+	$(PYTHON) model/toysim.py --events 1000 --seed 12 --muons 1 --noise 300 --out build/accuracy/noise.hex
+	$(PYTHON) model/compare.py build/accuracy/noise.hex - --double
 
 # MUTANTS
 # dv/mutants/run.py runs the deliberate test bugs of dv/mutants/table.rst.

@@ -30,8 +30,6 @@ MS_ENTRY_W = [18 if fmt.WIDE else 16, 16]  # per view, r-phi and r-z
 LAYER_REGS = ["r_nom", "bend_win", "z_win", "var_phi", "var_z"]
 LAYER_WIDTHS = [16, 10, 16, 16, 16]
 
-KF_KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1   # the wide seed wraps above it
-
 # name: (address, width, reset, lowest legal, highest legal)
 SCALARS = {
     "ht_thresh": (ADDR_HT_THRESH, 3, min(5, fmt.N_LAYER), 1, fmt.N_LAYER),
@@ -41,9 +39,13 @@ SCALARS = {
     "cot_win": (ADDR_COT_WIN, 16, 8192, 0, 0xFFFF),
     "collect_margin": (ADDR_COLLECT_MARGIN, 16, 0, 0, 0xFFFF),
     "ht_kr": (ADDR_HT_KR, 18, 0, 0, (1 << 18) - 1),
-    "kf_kr": (ADDR_KF_KR, 18, 0, 0, KF_KR_MAX),
+    "kf_kr": (ADDR_KF_KR, 18, 0, 0, (1 << 18) - 1),
 }
 SCALAR_AT = {spec[0]: name for name, spec in SCALARS.items()}
+
+# The wide build's r-phi seed can wrap above this KF_KR.
+KF_KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1
+SCALARS["kf_kr"] = SCALARS["kf_kr"][:4] + (KF_KR_MAX,)
 LAYER_RESET = {"r_nom": 0, "bend_win": 64, "z_win": 160, "var_phi": 0, "var_z": 0}
 
 
