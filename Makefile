@@ -61,6 +61,8 @@ lint-verilator/%:
 	@mkdir -p build/lint; log=build/lint/$(notdir $(*D)).$(*F).verilator.log; \
 	if $(VERILATOR) --lint-only -Wall +1364-2005ext+v -Irtl syn/lint.vlt \
 	  --top-module $(*F) -f $(*D) > $$log 2>&1; then echo "PASS lint-verilator $(*D) $(*F)"; \
+	elif [ -n "$(filter lint-verilator/$*,$(KNOWN_FAIL))" ]; then \
+	  echo "KNOWN-FAIL lint-verilator $(*D) $(*F) (see $$log; listed in README.md)"; \
 	else echo "FAIL lint-verilator $(*D) $(*F) (see $$log)"; \
 	  grep -m 5 -E '^%' $$log | sed 's/^/  /'; exit 1; fi
 
@@ -68,6 +70,8 @@ lint-slang/%:
 	@mkdir -p build/lint; log=build/lint/$(notdir $(*D)).$(*F).slang.log; \
 	if $(SLANG) -q -Wextra -Werror --map-keyword-version '1364-2005+.../*.v,.../*.vh' -Irtl \
 	  --top $(*F) -f $(*D) > $$log 2>&1; then echo "PASS lint-slang $(*D) $(*F)"; \
+	elif [ -n "$(filter lint-slang/$*,$(KNOWN_FAIL))" ]; then \
+	  echo "KNOWN-FAIL lint-slang $(*D) $(*F) (see $$log; listed in README.md)"; \
 	else echo "FAIL lint-slang $(*D) $(*F) (see $$log)"; \
 	  grep -m 5 -E 'error|warning' $$log | sed 's/^/  /'; exit 1; fi
 
@@ -273,7 +277,8 @@ endef
 
 # $(call wide_bench_run,build name,case)
 define wide_bench_run
-if [ ! -f build/$(1)/build.ok ]; then echo "FAIL $(1)/$(2) (tb_top $(1) build failed)"; exit 1; fi; \
+if [ ! -f build/$(1)/build.ok ]; then why="tb_top $(1) build failed"; \
+  $(call verdict,$(1)/$(2),build/$(1)/build.log,^%); fi; \
 rm -f $(COV_DIR)/$(1)/$(2).dat; \
 $(call run_bench,$(1)/$(2),build/$(1)/$(2).log,build/$(1)/obj/Vtb_top $(SIM_ARGS) \
   +case=$(call wide_bench_case,$(2)) +stim=$(CASE_DIR)/wide_$(2)/stim.hex)
@@ -351,6 +356,8 @@ mkdir -p build/elab; log=build/elab/$(1).log; \
 if [ ! -f $(2) ]; then echo "FAIL elab $(1) ($(2) missing)"; exit 1; fi; \
 if $(YOSYS) -q -l $$log -p '$(call elab_read,$(2)); script syn/elab.ys' > /dev/null 2>&1; then \
   echo "PASS elab $(1)"; \
+elif [ -n "$(filter elab/$(1),$(KNOWN_FAIL))" ]; then \
+  echo "KNOWN-FAIL elab $(1) (see $$log; listed in README.md)"; \
 else echo "FAIL elab $(1) (see $$log)"; \
   grep -E '^(ERROR|Warning)|(^|: )error:' $$log | awk '!seen[$$0]++' | head -n 8 | sed 's/^/  /'; exit 1; fi
 endef

@@ -148,8 +148,6 @@ class Config:
             layer, column = divmod(index, MS_LAYER_COLS)
             if column >= fmt.N_COL:
                 return "unmapped"
-            if fmt.WIDE and view == 1 and data >> 16 & 3:
-                return "r-z entry above 16 bits"
             self.ms[layer][column][view] = data & fmt.mask(MS_ENTRY_W[view])
             self.ms_written[layer][column][view] = True
             return None

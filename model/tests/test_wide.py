@@ -182,15 +182,13 @@ class FitTest(unittest.TestCase):
     def test_ms_table_address_and_width(self):
         got = run_wide("""
             cfg = regs.Config()
-            oks = [cfg.write(regs.ms_addr(1, 5, 0), 0x3FFFF), cfg.write(regs.ms_addr(1, 5, 1), 0xFFFF),
-                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7), cfg.write(regs.ms_addr(1, 5, 1), 0x10000),
-                   cfg.write(regs.ms_addr(1, 5, 1), 0x2FFFF), cfg.write(regs.ms_addr(1, 6, 1), 0xFFFC0001)]
-            print(json.dumps([regs.ms_addr(1, 5, 0), cfg.ms[1][5], cfg.ms[5][63][0], oks,
-                              regs.ID_VALUE, cfg.read(0)]))
+            oks = [cfg.write(regs.ms_addr(1, 5, 0), 0x3FFFF), cfg.write(regs.ms_addr(1, 5, 1), 0x3FFFF),
+                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7), cfg.write(regs.ms_addr(1, 6, 1), 0x30000)]
+            print(json.dumps([regs.ms_addr(1, 5, 0), cfg.ms[1][5], cfg.ms[5][63][0], cfg.ms[1][6][1],
+                              oks, regs.ID_VALUE, cfg.read(0)]))
         """)
-        # a r-z write that sets bit 16 or 17 is refused and leaves the entry
-        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, [True, True, True, False, False, True],
-                               0x4D544657, 0x4D544657])
+        # bits 17 and 16 of a r-z entry are reserved
+        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, 0, [True] * 4, 0x4D544657, 0x4D544657])
 
     def test_kf_kr_range_and_clamp(self):
         # writes above 196,607 are refused; a larger K from a bench is clamped in the engine
