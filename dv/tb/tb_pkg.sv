@@ -293,7 +293,8 @@ package tb_pkg;
       info.access = ACCESS_TABLE;
       info.name = $sformatf("MS[0x%0h]", addr);
       info.has_reset = 1'b0;
-      info.read_mask = (1 << MS_ENTRY_W) - 1;
+      // The wide build widens the r-phi entry only.
+      info.read_mask = (addr / 4 % 2 == 0) ? (1 << MS_ENTRY_W) - 1 : (1 << 16) - 1;
       return info;
     end
 

@@ -1,0 +1,4 @@
+// top: mtf_top
++define+MTF_SMALL
++define+MTF_WIDE
+-f rtl/mtf_top.f
