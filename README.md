@@ -104,6 +104,26 @@ the coverage of each unit and the points that no test reaches are in its
 Coverage section. The proofs (`make formal`) and the mutants (`make
 mutants`) are described in its Formal and Mutants sections.
 
+### Wide build
+
+The wide build (`MTF_WIDE`, file list `rtl/mtf_top_wide.f`, and
+`rtl/mtf_top_wide_small.f` for the small wide configuration) has a 64 x 64
+array that reaches 1.5 GeV/c. Its targets are those of the default build
+over its own range. Only the model has been measured so far, because no
+wide bench builds yet (Known issues). The specification's worst latency is
+the default build's 314 cycles, because the wide build keeps the schedule.
+
+| Figure | Measured | Target | Met | Measured by |
+|---|---|---|---|---|
+| Model alone, 10,000 single muons, 1.5 to 100 GeV/c: RMS of (chip - double fit) / RMS of (double fit - truth), q/pT, phi0, cot(theta), z0 | 0.0022, 0.0049, 0.0165, 0.0130 | at most 0.05 | yes | `make accuracy-wide` |
+| Same run, mean of (chip - double fit) / RMS of (double fit - truth) | 0.0000, 0.0004, 0.0001, 0.0015 | at most 0.01 | yes | `make accuracy-wide` |
+| Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | yes | `make accuracy-wide` |
+| Model alone, efficiency for pT of 1.5 GeV/c or more, 1,000 events with 300 noise stubs | 0.9960 (996 of 1,000) | at least 0.95 | yes | `make accuracy-wide` |
+| Same run, unmatched tracks per event | 0.000 | at most 1.0 | yes | `make accuracy-wide` |
+| RTL against the model, the five fit figures on 10,000 muons | not measured, the wide bench does not build | exact, as above | no | `make fit-accuracy-wide` |
+| RTL efficiency and unmatched tracks, 2,000 events with 300 noise stubs | not measured, the wide bench does not build | 0.95, 1.0 | no | `make efficiency-wide` |
+| RTL throughput at 384 stubs over 1,000 events, worst latency | not measured, the wide bench does not build | no drop, at most 320 cycles | no | `make throughput-wide` |
+
 ## Synthesis
 
 Every unit is synthesized for IHP SG13G2 at 80 MHz at full size (`make
@@ -298,3 +318,16 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   several places in source order, and fails to elaborate the bench when
   one `fork` holds more than one APB call. The bench works around both
   (`doc/verification.rst`, Testbench).
+- No wide bench builds, and the wide build fails the Verilator lint
+  (`make lint-verilator/rtl/mtf_top_wide.f/mtf_top`, and the same for
+  `rtl/mtf_top_wide_small.f`). `mtf_top` passes 32 bits of each stub beat
+  to `mtf_stub_fmt`, which takes 39 in the wide build to reach the bend at
+  `[38:32]`. Every case of `WIDE_CASES` and `WIDE_SMALL_CASES` therefore
+  fails at its bench build, and the wide build's RTL figures are not
+  measured. slang and Yosys accept the narrower connection without a
+  warning, and `make elab-wide-small` passes.
+- In this tree the wide slang lint and `make elab-wide` also stop at
+  `mtf_regs.v`, whose scattering window has no wide branch yet.
+- The edge-column cover point of `mtf_cover_chk` counts the default `QPT`
+  LSB, so it would not be hit by the wide build's edge tracks. The wide
+  cases are not part of `make coverage`.
