@@ -495,7 +495,7 @@ counts. Every output beat is compared with the model.
      - ``single_muon``
      - 20 events of one toy muon from 1.5 to 100 GeV/c
    * - ``qpt_edges``
-     - ``multi_muon``
+     - ``qpt_edges``
      - Five runs of 8 events of two muons and 50 noise stubs, at q/pT 0,
        plus and minus 0.01 c/GeV (columns 31 and 32) and plus and minus
        0.665 c/GeV (1.504 GeV/c, columns 0 and 63)
@@ -516,11 +516,17 @@ counts. Every output beat is compared with the model.
      - ``small_full_load``
      - 200 events with both lanes full
 
-The bench's own ``qpt_edges`` check counts the default ``QPT`` LSB, so the
-edge case runs with the checks of ``multi_muon`` and its script checks the
-intent on the model's beats instead: a track within a column of zero on
-each side, tracks in columns 31 and 32, a track in each edge column, and no
-``SAT`` in any track or header.
+The bench's ``qpt_edges`` check counts ``QPT`` in columns of the build's
+LSB. The script of the wide case also checks on the model's beats that there
+is a track within a column of zero on each side, tracks in columns 31 and
+32, a track in each edge column, and no ``SAT`` in any track or header. The
+bench takes the wide ``MS`` stride, ``ID`` and ``KF_KR`` range from
+``rtl/mtf_defs.vh``.
+
+No wide bench builds yet, because the top passes 32 bits of each stub beat
+to stub_fmt, which takes 39 in the wide build. Every wide case is therefore
+in ``KNOWN_FAIL`` (README, Known issues). The lint and elaboration targets
+take ``KNOWN_FAIL`` too, and the wide lists are in it for the same reason.
 
 The wide targets are make targets outside CI: ``make accuracy-wide`` (the
 model alone, as ``make accuracy``), ``make fit-accuracy-wide`` (the bench on
