@@ -526,7 +526,9 @@ bench takes the wide ``MS`` stride, ``ID`` and ``KF_KR`` range from
 No wide bench builds yet, because the top passes 32 bits of each stub beat
 to stub_fmt, which takes 39 in the wide build. Every wide case is therefore
 in ``KNOWN_FAIL`` (README, Known issues). The lint and elaboration targets
-take ``KNOWN_FAIL`` too, and the wide lists are in it for the same reason.
+take ``KNOWN_FAIL`` too. The wide Verilator lint is in it for the same
+reason, and the wide slang lint and ``elab-wide`` because the register file
+of this tree has no wide scattering window.
 
 The wide targets are make targets outside CI: ``make accuracy-wide`` (the
 model alone, as ``make accuracy``), ``make fit-accuracy-wide`` (the bench on
