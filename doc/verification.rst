@@ -458,7 +458,9 @@ change, and they are identical.
 
 The toy detector keeps the column width and doubles the q/pT range to plus
 and minus 2/3 c/GeV, draws muons from 1.5 GeV/c, writes the 7-bit bend and
-keeps the module count of every layer. Its modules are wider, up to 1,450
+keeps the module count of every layer. Noise stubs take bends up to 30
+half-strips, a quarter past the 24 of an edge-column track, as the default
+build's noise reaches 15 against 12. Its modules are wider, up to 1,450
 half-strips on the outer layer, so that a 1.5 GeV/c track at either edge of
 the owned phi range still crosses the outer layers. The map needs 1,024
 geometry entries under the bank rule, as before. ``model/kf_tables.py``

@@ -71,6 +71,10 @@ RES_STRIP = 0.2                            # Gaussian smearing, strips
 RES_SEGMENT = 0.1                          # Gaussian smearing, segments
 BEND_SIGMA = 0.4                           # half-strips
 BEND_MAX = (1 << (fmt.BEND_W - 1)) - 1
+# Noise bends reach a quarter past the bend of an edge-column track, 12 and
+# 24 half-strips, as the 5-bit field does in the default build. The wide
+# field's full range would put most noise outside the array.
+NOISE_BEND_MAX = 30 if fmt.WIDE else BEND_MAX
 BSCALE = 85                                # 1/64 column per half-strip of bend
 X_X0 = 0.015                               # per layer
 SCATTER_OFFSET = 3.0                       # scatterer just outside both module radii
@@ -514,7 +518,7 @@ def noise_stubs(lane, count, rng):
     pick = rng.integers(len(LANE_MODULES[lane]), size=count)
     strips = (rng.random(count) * LANE_N_HALF[lane][pick]).astype(int)
     segments = (rng.random(count) * LANE_N_SEGMENT[lane][pick]).astype(int)
-    bends = rng.integers(-BEND_MAX, BEND_MAX + 1, size=count)
+    bends = rng.integers(-NOISE_BEND_MAX, NOISE_BEND_MAX + 1, size=count)
     return [fmt.pack_stub(int(entry), int(strip), int(seg), int(bend))
             for entry, strip, seg, bend in zip(LANE_ENTRY[lane][pick], strips, segments, bends)]
 

@@ -230,19 +230,24 @@ class FitTest(unittest.TestCase):
 class ToyDetectorTest(unittest.TestCase):
     def test_geometry_fits_the_table(self):
         got = run_wide("""
-            import toysim
+            import math, toysim
             counts = [len(modules) for modules in toysim.LANE_MODULES]
             widths = [toysim.LAYER_GRID[layer][(0, 0)].n_half for layer in range(fmt.N_LAYER)]
+            edge = max(toysim.bend_gain(layer) * math.tan(math.asin(
+                toysim.K_CURV * toysim.LAYER_RADIUS[layer] * toysim.QPT_MAX)) for layer in range(6))
             print(json.dumps([counts, toysim.bank_rule_entries(), widths, toysim.QPT_MAX,
-                              toysim.COL_WIDTH, toysim.BEND_MAX]))
+                              toysim.COL_WIDTH, toysim.BEND_MAX, toysim.NOISE_BEND_MAX, edge]))
         """)
-        counts, entries, widths, qpt_max, col_width, bend_max = got
+        counts, entries, widths, qpt_max, col_width, bend_max, noise_max, edge = got
         self.assertEqual(counts, [64] * 8 + [96, 96, 120, 120])
         self.assertLessEqual(entries, 1024)
         self.assertTrue(all(width <= 1 << fmt.STRIP_W for width in widths))
         self.assertAlmostEqual(qpt_max, 2 / 3)
         self.assertAlmostEqual(col_width, 1 / 48)
         self.assertEqual(bend_max, 63)
+        # an edge track bends by about 24 half-strips, inside the field and the noise range
+        self.assertLess(edge, noise_max)
+        self.assertLess(noise_max, bend_max)
 
     def test_outer_coverage_reaches_the_edge_track(self):
         # a 1.5 GeV/c track at phi0 on the sector edge still crosses the outermost modules

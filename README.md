@@ -118,8 +118,8 @@ the default build's 314 cycles, because the wide build keeps the schedule.
 | Model alone, 10,000 single muons, 1.5 to 100 GeV/c: RMS of (chip - double fit) / RMS of (double fit - truth), q/pT, phi0, cot(theta), z0 | 0.0022, 0.0049, 0.0165, 0.0130 | at most 0.05 | yes | `make accuracy-wide` |
 | Same run, mean of (chip - double fit) / RMS of (double fit - truth) | 0.0000, 0.0004, 0.0001, 0.0015 | at most 0.01 | yes | `make accuracy-wide` |
 | Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | yes | `make accuracy-wide` |
-| Model alone, efficiency for pT of 1.5 GeV/c or more, 1,000 events with 300 noise stubs | 0.9960 (996 of 1,000) | at least 0.95 | yes | `make accuracy-wide` |
-| Same run, unmatched tracks per event | 0.000 | at most 1.0 | yes | `make accuracy-wide` |
+| Model alone, efficiency for pT of 1.5 GeV/c or more, 1,000 events with 300 noise stubs | 0.9970 (997 of 1,000) | at least 0.95 | yes | `make accuracy-wide` |
+| Same run, unmatched tracks per event | 0.001 | at most 1.0 | yes | `make accuracy-wide` |
 | RTL against the model, the five fit figures on 10,000 muons | not measured, the wide bench does not build | exact, as above | no | `make fit-accuracy-wide` |
 | RTL efficiency and unmatched tracks, 2,000 events with 300 noise stubs | not measured, the wide bench does not build | 0.95, 1.0 | no | `make efficiency-wide` |
 | RTL throughput at 384 stubs over 1,000 events, worst latency | not measured, the wide bench does not build | no drop, at most 320 cycles | no | `make throughput-wide` |
