@@ -504,6 +504,11 @@ counts. Every output beat is compared with the model.
    * - ``phi_edge``
      - ``phi_edge``
      - 30 events of three muons within a bin of the owned range's edges
+   * - ``outer_edge``
+     - ``phi_edge``
+     - 40 events of two 1.504 GeV/c muons of one charge, both charges,
+       within a bin of the owned range's edges. The script requires a stub
+       of every muon on the outermost layer.
    * - ``cand_cap``
      - ``readout_cap_over``
      - 40 events of 64 toy muons over phi0, each kept only if the model

@@ -153,6 +153,8 @@ top/fit_accuracy: top-build $(FIT_INPUT)
 WIDE_CASES += single_muon
 WIDE_CASES += qpt_edges
 WIDE_CASES += phi_edge
+WIDE_CASES += outer_edge
+WIDE_BENCH.outer_edge := phi_edge
 WIDE_CASES += cand_cap
 WIDE_BENCH.cand_cap := readout_cap_over
 WIDE_CASES += full_rate

@@ -102,13 +102,30 @@ def check_edges(exp_path):
     return f"{len(tracks)} tracks, {edge} in the edge columns, none saturated"
 
 
+# INTENT OF THE OUTER EDGE CASE
+def check_outer(stim_path):
+    """Every muon of the stimulus leaves a stub on the outermost layer."""
+    stim = stimfile.read_stim(stim_path)
+    muons = 0
+    for event in stim.events:
+        for truth in event.truths:
+            muons += 1
+            layers = {fmt.lane_layer(lane) for lane, _ in event.stub_truth.get(truth["id"], [])}
+            if fmt.N_LAYER - 1 not in layers:
+                raise CaseError(f"muon {truth['id']} of slot {event.slot} (q/pT {truth['qpt']}, "
+                                f"phi0 {truth['phi0']}) has no stub on the outermost layer")
+    return f"{muons} muons, each with a stub on layer {fmt.N_LAYER - 1}"
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Stimulus of the wide build's top-level cases.")
-    parser.add_argument("case", choices=["join", "cap", "check-edges"],
+    parser.add_argument("case", choices=["join", "cap", "check-edges", "check-outer"],
                         help="join to chain stimulus files, cap for the candidate cap in both "
-                        "halves, check-edges to check the edge case's expected beats")
-    parser.add_argument("inputs", nargs="*", help="stimulus files of join, the expected beats of "
-                        "check-edges")
+                        "halves, check-edges to check the edge case's expected beats, "
+                        "check-outer to check that every muon of a stimulus reaches the "
+                        "outermost layer")
+    parser.add_argument("inputs", nargs="*", help="stimulus files of join and check-outer, the "
+                        "expected beats of check-edges")
     parser.add_argument("--events", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out")
@@ -120,6 +137,11 @@ def main(argv=None):
             if len(args.inputs) != 1:
                 parser.error("check-edges takes one expected beats file")
             print(f"wide_stim check-edges: {check_edges(args.inputs[0])}")
+            return
+        if args.case == "check-outer":
+            if len(args.inputs) != 1:
+                parser.error("check-outer takes one stimulus file")
+            print(f"wide_stim check-outer: {check_outer(args.inputs[0])}")
             return
         if not args.out:
             parser.error(f"{args.case} needs --out")
