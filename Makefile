@@ -695,8 +695,10 @@ efficiency-wide: top_wide-build
 	@$(call wide_scored_run,efficiency-wide,--events 2000 --seed 12 --muons 1 --noise 300 --pt-min 1.5)
 
 throughput-wide: top_wide/full_rate top_wide/fit_full_load top_wide/cand_cap
-	@grep -h '^SUMMARY' build/top_wide/full_rate.log build/top_wide/fit_full_load.log \
-	  build/top_wide/cand_cap.log
+	@for case in full_rate fit_full_load cand_cap; do log=build/top_wide/$$case.log; \
+	  if grep -q '^PASS' $$log 2>/dev/null && grep '^SUMMARY' $$log; then continue; fi; \
+	  echo "FAIL throughput-wide (top_wide/$$case did not pass, see $$log)"; exit 1; done; \
+	echo "PASS throughput-wide"
 
 # ACCURACY
 # The model alone against the double-precision fit: 10,000 toy muons from 3 to
