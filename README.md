@@ -120,6 +120,7 @@ the default build's 314 cycles, because the wide build keeps the schedule.
 | Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | yes | `make accuracy-wide` |
 | Model alone, efficiency for pT of 1.5 GeV/c or more, 1,000 events with 300 noise stubs | 0.9970 (997 of 1,000) | at least 0.95 | yes | `make accuracy-wide` |
 | Same run, unmatched tracks per event | 0.001 | at most 1.0 | yes | `make accuracy-wide` |
+| Model alone on the stimulus of `make efficiency-wide` (2,000 events, 300 noise stubs), efficiency and unmatched tracks per event | 0.9975 (1,995 of 2,000), 0.001 | at least 0.95, at most 1.0 | yes | `MTF_WIDE=1 python3 model/compare.py build/wide_targets/efficiency-wide/stim.hex - --double` |
 | RTL against the model, the five fit figures on 10,000 muons | not measured, the wide bench does not build | exact, as above | no | `make fit-accuracy-wide` |
 | RTL efficiency and unmatched tracks, 2,000 events with 300 noise stubs | not measured, the wide bench does not build | 0.95, 1.0 | no | `make efficiency-wide` |
 | RTL throughput at 384 stubs over 1,000 events, worst latency | not measured, the wide bench does not build | no drop, at most 320 cycles | no | `make throughput-wide` |
