@@ -70,8 +70,8 @@ def kf_registers(det):
                 ms_clipped[view] += round(entry[view]) > ms_max[view]
             rows.append([clip(entry[view], ms_max[view]) for view in range(2)])
         ms.append(rows)
-    return {"KF_KR": min(kf_kr, det.get("kf_kr_max", KF_KR_MAX)), "VAR_PHI": var_phi, "VAR_Z": var_z, "MS": ms,
-            "MS_CLIPPED": ms_clipped}
+    return {"KF_KR": min(kf_kr, det.get("kf_kr_max", KF_KR_MAX)), "VAR_PHI": var_phi,
+            "VAR_Z": var_z, "MS": ms, "MS_CLIPPED": ms_clipped}
 
 
 def clip(value, high=VAR_MAX):

@@ -271,7 +271,8 @@ class ToyDetectorTest(unittest.TestCase):
             import toysim, kf_tables
             values = kf_tables.kf_registers(toysim.detector_constants())
             rphi = [entry[0] for rows in values["MS"] for entry in rows]
-            print(json.dumps([values["MS_CLIPPED"], max(rphi), sum(v > 0xFFFF for v in rphi), len(rphi)]))
+            over16 = sum(value > 0xFFFF for value in rphi)
+            print(json.dumps([values["MS_CLIPPED"], max(rphi), over16, len(rphi)]))
         """)
         clipped, largest, over16, entries = got
         self.assertEqual(clipped, [0, 0])
