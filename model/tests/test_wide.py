@@ -277,8 +277,8 @@ class ToyDetectorTest(unittest.TestCase):
         clipped, largest, over16, entries = got
         self.assertEqual(clipped, [0, 0])
         self.assertEqual(entries, 6 * 64)
-        self.assertLess(largest, 1 << 18)
-        self.assertGreater(over16, 0)
+        # the figures of the verification notes
+        self.assertEqual((largest, over16), (190971, 60))
 
     def test_edge_muons_of_both_charges(self):
         with tempfile.TemporaryDirectory() as tmp:
