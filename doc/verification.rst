@@ -439,6 +439,29 @@ unknown flop values, with 1,248 output beats equal to the model's in 184 s
 On the netlist only the first three events have been run (see
 `Gate level`_).
 
+Wide Hough unit
+~~~~~~~~~~~~~~~
+
+The Hough unit bench also runs in the wide build as ``unit/ht_wide``
+(``tb_ht`` built with ``MTF_WIDE``). Its vectors,
+``dv/unit/ht/ht_wide_vectors.txt``, are written by
+``dv/unit/ht/gen_vectors.py --wide`` from the model under ``MTF_WIDE=1``,
+and the script stops if the model does not give 64 columns. They hold the
+events of the default vectors, whose cells all lie inside the wide array,
+and these added ones:
+
+- ties across the centre pair (columns 31 and 32) and across the stage
+  boundaries (30 and 29, 33 and 34), where the outer pair of one wave stage
+  meets the inner pair of the next,
+- cells in the edge columns 0, 1, 62 and 63 and at bins 0 and 63, and
+  stubs with large increments that vote into the edge columns,
+- 64 kept cells in one stage (columns 21 and 42) and kept cells in all four
+  columns of one stage (8, 9, 54 and 55),
+- the cap with 12, 13, 25 and 30 kept cells in each half.
+
+The bench checks 105 events and 999 candidate records against the model,
+with the bound checker on.
+
 Gate level
 ~~~~~~~~~~
 
@@ -1689,6 +1712,45 @@ Their CPU times are 0.2 minutes for ``stub_buf_banks``,
 run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
 passed before the whole small top could elaborate.
+
+Small wide configuration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three proofs also run with ``MTF_WIDE`` added to ``MTF_SMALL``, which gives
+an 8 x 8 array in two wave stages of two column pairs each. The readout then
+reads four columns a cycle and the ranked store takes 16 inputs a cycle,
+which is the structure of the full-size wide build. Each
+``formal/<proof>_wide.sby`` is the default script with the extra define,
+and ``ht_readout_once_wide`` also changes the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 14 26
+
+   * - Proof
+     - Engine, mode, depth
+     - Result
+     - Run time (process time)
+   * - ``ht_readout_once_wide``
+     - smtbmc bitwuzla, prove, k-induction depth 36
+     - PASS
+     - 18.3 min (8.6 min)
+   * - ``contract_mtf_ht_wide``
+     - smtbmc yices, prove, k-induction depth 36
+     - PASS
+     - 8.8 min (2.5 min)
+   * - ``stub_buf_banks_wide``
+     - smtbmc yices, prove, k-induction depth 4
+     - PASS
+     - 0.9 min (0.2 min)
+
+With yices, ``ht_readout_once_wide`` passed its base case and then spent
+more than 20 minutes in the last induction step without an answer, so it
+uses bitwuzla. The times are wall times of single runs on the shared machine
+at a load of about 20. In the same session the default
+``ht_readout_once`` took 10.9 min (3.1 min of process time) and
+``contract_mtf_ht`` 9.0 min (2.0 min), so the wide readout proof is close to
+the 20-minute limit of ``FORMAL_TIMEOUT`` on a loaded machine.
 
 Event-marker contracts
 ~~~~~~~~~~~~~~~~~~~~~~
