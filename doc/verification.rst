@@ -511,6 +511,12 @@ top_wide/<case>`` and ``make top_wide_small/<case>``, and are part of
 ``MTF_WIDE=1`` and writes the stimulus, the expected beats and the exact
 counts. Every output beat is compared with the model.
 
+Until the wide bench builds, the RTL meets this model only in the unit
+benches of the wide Hough array and Kalman unit. ``unit/ht_wide``,
+``unit/kf_wide`` and ``unit/kf_wide_small`` pass in this tree, and
+``dv/unit/ht/gen_vectors.py --wide`` run on this model writes the committed
+``ht_wide_vectors.txt`` unchanged.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 56
