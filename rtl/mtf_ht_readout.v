@@ -309,21 +309,21 @@ module mtf_ht_readout (
     integer stage_pair;
     integer source;
     integer even;
-    integer lower;
-    integer upper;
+    integer base;  // lower column's source, the upper column's is HALF_BIN later
     for (stage_pair = 0; stage_pair < STAGE_PAIRS; stage_pair = stage_pair + 1) begin
       for (source = 0; source < HALF_BIN; source = source + 1) begin
-        even  = 2 * source;
-        lower = 2 * stage_pair * HALF_BIN + source;
-        upper = lower + HALF_BIN;
-        pick_kept_reg[lower] <= kept_lower[stage_pair*N_BIN+even] | kept_lower[stage_pair*N_BIN+even+1];
-        pick_odd_reg[lower] <= kept_lower[stage_pair*N_BIN+even+1];
-        pick_count_reg[lower*CELL_COUNT_W+:CELL_COUNT_W] <= kept_lower[stage_pair*N_BIN+even+1] ?
+        even = 2 * source;
+        base = 2 * stage_pair * HALF_BIN + source;
+        pick_kept_reg[base] <= kept_lower[stage_pair*N_BIN+even] | kept_lower[stage_pair*N_BIN+even+1];
+        pick_odd_reg[base] <= kept_lower[stage_pair*N_BIN+even+1];
+        pick_count_reg[base*CELL_COUNT_W+:CELL_COUNT_W] <= kept_lower[stage_pair*N_BIN+even+1] ?
             count1_lower_reg[(stage_pair*N_BIN+even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
             count1_lower_reg[(stage_pair*N_BIN+even)*CELL_COUNT_W+:CELL_COUNT_W];
-        pick_kept_reg[upper] <= kept_upper[stage_pair*N_BIN+even] | kept_upper[stage_pair*N_BIN+even+1];
-        pick_odd_reg[upper] <= kept_upper[stage_pair*N_BIN+even+1];
-        pick_count_reg[upper*CELL_COUNT_W+:CELL_COUNT_W] <= kept_upper[stage_pair*N_BIN+even+1] ?
+        pick_kept_reg[base+HALF_BIN] <= kept_upper[stage_pair*N_BIN+even] |
+            kept_upper[stage_pair*N_BIN+even+1];
+        pick_odd_reg[base+HALF_BIN] <= kept_upper[stage_pair*N_BIN+even+1];
+        pick_count_reg[(base+HALF_BIN)*CELL_COUNT_W+:CELL_COUNT_W] <=
+            kept_upper[stage_pair*N_BIN+even+1] ?
             count1_upper_reg[(stage_pair*N_BIN+even+1)*CELL_COUNT_W+:CELL_COUNT_W] :
             count1_upper_reg[(stage_pair*N_BIN+even)*CELL_COUNT_W+:CELL_COUNT_W];
       end
