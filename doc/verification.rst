@@ -1734,7 +1734,7 @@ and ``ht_readout_once_wide`` also changes the engine.
    * - ``ht_readout_once_wide``
      - smtbmc bitwuzla, prove, k-induction depth 36
      - PASS
-     - 18.3 min (8.6 min)
+     - 9.7 and 18.3 min (7.1 and 8.6 min)
    * - ``contract_mtf_ht_wide``
      - smtbmc yices, prove, k-induction depth 36
      - PASS
@@ -1746,11 +1746,11 @@ and ``ht_readout_once_wide`` also changes the engine.
 
 With yices, ``ht_readout_once_wide`` passed its base case and then spent
 more than 20 minutes in the last induction step without an answer, so it
-uses bitwuzla. The times are wall times of single runs on the shared machine
-at a load of about 20. In the same session the default
-``ht_readout_once`` took 10.9 min (3.1 min of process time) and
-``contract_mtf_ht`` 9.0 min (2.0 min), so the wide readout proof is close to
-the 20-minute limit of ``FORMAL_TIMEOUT`` on a loaded machine.
+uses bitwuzla. The times are wall times on the shared machine at a load of
+15 to 24, and ``ht_readout_once_wide`` was run twice. In the same session
+the default ``ht_readout_once`` took 10.9 min (3.1 min of process time) and
+``contract_mtf_ht`` 9.0 min (2.0 min), so the slower run of the wide readout
+proof came within 2 minutes of the 20-minute limit of ``FORMAL_TIMEOUT``.
 
 Event-marker contracts
 ~~~~~~~~~~~~~~~~~~~~~~
