@@ -32,7 +32,8 @@ MS_ENTRY_W = [18 if fmt.WIDE else 16, 16]  # per view, r-phi and r-z
 LAYER_REGS = ["r_nom", "bend_win", "z_win", "var_phi", "var_z"]
 LAYER_WIDTHS = [16, 10, 16, 16, 16]
 
-KF_KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1   # the wide seed wraps above it
+# The wide build's r-phi seed can wrap above this KF_KR.
+KF_KR_MAX = 196607 if fmt.WIDE else (1 << 18) - 1
 
 # name: (address, width, reset, lowest legal, highest legal)
 SCALARS = {
@@ -50,6 +51,7 @@ SCALARS = {
     "vtx_min_sum": (0x30C, fmt.VTX_SUM_W, 1, 1, fmt.VTX_SUM_MAX),
 }
 SCALAR_AT = {spec[0]: name for name, spec in SCALARS.items()}
+
 LAYER_RESET = {"r_nom": 0, "bend_win": 64, "z_win": 160, "var_phi": 0, "var_z": 0}
 
 # nearest integer to 192 / (2 i + 1), at most 100

@@ -11,7 +11,7 @@ import mtf_formats as fmt
 from model.tests.test_formats import ROOT, read_defs
 
 SIZES = ["N_LANE", "N_LAYER", "N_STUB", "N_COL", "N_BIN", "N_CAND", "N_GEO_BANK", "COL_W",
-         "STUB_BEND_LSB", "BEND_W", "TRK_QPT_W", "TRK_QPT_FRAC", "VTX_QPT_SHIFT"]
+         "STUB_BEND_LSB", "BEND_W", "TRK_QPT_W", "TRK_QPT_FRAC"]
 
 
 def run_wide(code, small=False):
@@ -37,7 +37,6 @@ class DefaultBuildTest(unittest.TestCase):
 
     def test_default_formats_kept(self):
         self.assertEqual((fmt.N_COL, fmt.STUB_BEND_LSB, fmt.BEND_W, fmt.TRK_QPT_FRAC), (32, 0, 5, 11))
-        self.assertEqual(fmt.VTX_QPT_SHIFT, 10)
         self.assertEqual(regs.ID_VALUE, 0x4D544631)
         self.assertEqual(regs.ms_addr(1, 5, 1), 0x1000 + 8 * (32 + 5) + 4)
         cfg = regs.Config()
@@ -53,15 +52,20 @@ class SizesTest(unittest.TestCase):
         for small in (False, True):
             sizes = self.sizes(small)
             defs = read_defs(small=small, wide=True)
-            defs["VTX_QPT_SHIFT"] = defs["TRK_QPT_FRAC"] - 1
             for name in SIZES:
                 self.assertEqual(sizes[name], defs[name], f"{name}, small {small}")
             self.assertEqual(sizes["N_COL"], 8 if small else 64)
+            # the vertex weight index, min(31, |QPT| >>> 9), counts half columns
+            self.assertEqual(defs["VTX_QPT_SHIFT"], 9)
+            self.assertEqual(sizes["TRK_QPT_FRAC"] - 1, 9)
 
-    def test_ms_window_matches_rtl(self):
+    def test_ms_window_and_kf_kr_match_rtl(self):
         defs = read_defs(wide=True)
-        got = run_wide("print(json.dumps([regs.MS_LAYER_COLS, regs.MS_ENTRY_W[0]]))")
-        self.assertEqual(got, [defs["MS_COL_STRIDE"], defs["MS_ENTRY_W"]])
+        got = run_wide("print(json.dumps([regs.MS_LAYER_COLS, regs.MS_ENTRY_W[0], regs.KF_KR_MAX, "
+                       "fit.KR_MAX]))")
+        self.assertEqual(got, [defs["MS_COL_STRIDE"], defs["MS_ENTRY_W"], defs["KF_KR_MAX"],
+                               defs["KF_KR_MAX"]])
+        self.assertEqual(regs.KF_KR_MAX, read_defs()["KF_KR_MAX"])
 
 
 class StubBeatTest(unittest.TestCase):
@@ -179,12 +183,12 @@ class FitTest(unittest.TestCase):
         got = run_wide("""
             cfg = regs.Config()
             oks = [cfg.write(regs.ms_addr(1, 5, 0), 0x3FFFF), cfg.write(regs.ms_addr(1, 5, 1), 0x3FFFF),
-                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7)]
-            print(json.dumps([regs.ms_addr(1, 5, 0), cfg.ms[1][5], cfg.ms[5][63][0], oks,
-                              regs.ID_VALUE, cfg.read(0)]))
+                   cfg.write(0x1000 + 8 * (64 * 5 + 63), 7), cfg.write(regs.ms_addr(1, 6, 1), 0x30000)]
+            print(json.dumps([regs.ms_addr(1, 5, 0), cfg.ms[1][5], cfg.ms[5][63][0], cfg.ms[1][6][1],
+                              oks, regs.ID_VALUE, cfg.read(0)]))
         """)
-        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, [True, True, True], 0x4D544657,
-                               0x4D544657])
+        # bits 17 and 16 of a r-z entry are reserved
+        self.assertEqual(got, [0x1228, [0x3FFFF, 0xFFFF], 7, 0, [True] * 4, 0x4D544657, 0x4D544657])
 
     def test_kf_kr_range_and_clamp(self):
         # writes above 196,607 are refused; a larger K from a bench is clamped in the engine
@@ -206,7 +210,7 @@ class FitTest(unittest.TestCase):
             cfg.write(regs.layer_addr(2, "var_phi"), 0xFFFF)
             cfg.write(regs.layer_addr(2, "var_z"), 0xFFFF)
             cfg.write(regs.ms_addr(2, 40, 0), 0x3FFFF)
-            cfg.write(regs.ms_addr(2, 40, 1), 0x3FFFF)
+            cfg.write(regs.ms_addr(2, 40, 1), 0xFFFF)
             cfg.write(regs.ms_addr(2, 41, 0), 190971)
             print(json.dumps([fit.stub_variance(cfg, 2, 40, 0), fit.stub_variance(cfg, 2, 40, 1),
                               fit.stub_variance(cfg, 2, 41, 0), fit.stub_variance(cfg, 3, 0, 0)]))
@@ -226,19 +230,24 @@ class FitTest(unittest.TestCase):
 class ToyDetectorTest(unittest.TestCase):
     def test_geometry_fits_the_table(self):
         got = run_wide("""
-            import toysim
+            import math, toysim
             counts = [len(modules) for modules in toysim.LANE_MODULES]
             widths = [toysim.LAYER_GRID[layer][(0, 0)].n_half for layer in range(fmt.N_LAYER)]
+            edge = max(toysim.bend_gain(layer) * math.tan(math.asin(
+                toysim.K_CURV * toysim.LAYER_RADIUS[layer] * toysim.QPT_MAX)) for layer in range(6))
             print(json.dumps([counts, toysim.bank_rule_entries(), widths, toysim.QPT_MAX,
-                              toysim.COL_WIDTH, toysim.BEND_MAX]))
+                              toysim.COL_WIDTH, toysim.BEND_MAX, toysim.NOISE_BEND_MAX, edge]))
         """)
-        counts, entries, widths, qpt_max, col_width, bend_max = got
+        counts, entries, widths, qpt_max, col_width, bend_max, noise_max, edge = got
         self.assertEqual(counts, [64] * 8 + [96, 96, 120, 120])
         self.assertLessEqual(entries, 1024)
         self.assertTrue(all(width <= 1 << fmt.STRIP_W for width in widths))
         self.assertAlmostEqual(qpt_max, 2 / 3)
         self.assertAlmostEqual(col_width, 1 / 48)
         self.assertEqual(bend_max, 63)
+        # an edge track bends by about 24 half-strips, inside the field and the noise range
+        self.assertLess(edge, noise_max)
+        self.assertLess(noise_max, bend_max)
 
     def test_outer_coverage_reaches_the_edge_track(self):
         # a 1.5 GeV/c track at phi0 on the sector edge still crosses the outermost modules
@@ -262,13 +271,14 @@ class ToyDetectorTest(unittest.TestCase):
             import toysim, kf_tables
             values = kf_tables.kf_registers(toysim.detector_constants())
             rphi = [entry[0] for rows in values["MS"] for entry in rows]
-            print(json.dumps([values["MS_CLIPPED"], max(rphi), sum(v > 0xFFFF for v in rphi), len(rphi)]))
+            over16 = sum(value > 0xFFFF for value in rphi)
+            print(json.dumps([values["MS_CLIPPED"], max(rphi), over16, len(rphi)]))
         """)
         clipped, largest, over16, entries = got
         self.assertEqual(clipped, [0, 0])
         self.assertEqual(entries, 6 * 64)
-        self.assertLess(largest, 1 << 18)
-        self.assertGreater(over16, 0)
+        # the figures of the verification notes
+        self.assertEqual((largest, over16), (190971, 60))
 
     def test_edge_muons_of_both_charges(self):
         with tempfile.TemporaryDirectory() as tmp:
