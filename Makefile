@@ -272,13 +272,6 @@ top-none:
 WIDE_CHECKS := $(addprefix top_wide/,$(WIDE_CASES)) $(addprefix top_wide_small/,$(WIDE_SMALL_CASES))
 wide_bench_case = $(or $(WIDE_BENCH.$(1)),$(1))
 
-# Known issues of the wide build (README.md): the top passes 32 bits of each
-# stub beat to stub_fmt, which takes 39 in this build, so Verilator refuses
-# the port connection and no wide bench builds. The wide slang lint and
-# elaboration also fail here on the register file of the default build.
-KNOWN_FAIL += lint-verilator/rtl/mtf_top_wide.f/mtf_top lint-verilator/rtl/mtf_top_wide_small.f/mtf_top
-KNOWN_FAIL += lint-slang/rtl/mtf_top_wide.f/mtf_top elab/mtf_top_wide
-KNOWN_FAIL += $(WIDE_CHECKS)
 
 ifndef CASE
 test: $(if $(WIDE_CASES),top_wide-build) $(if $(WIDE_SMALL_CASES),top_wide_small-build) $(WIDE_CHECKS)
