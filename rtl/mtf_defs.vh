@@ -83,9 +83,10 @@ localparam integer SEG_W = 5;
 localparam integer STUB_STRIP_LSB = 10;
 localparam integer STRIP_W = 12;           // half-strips
 localparam integer STUB_MODULE_LSB = 22;
+localparam integer STUB_BEND_END = STUB_BEND_LSB + BEND_W;
+localparam integer STUB_MODULE_END = STUB_MODULE_LSB + GEO_ADDR_W;
 // stub beat bits that pass link_rx, up to the module ID or the wide bend
-localparam integer RAW_STUB_W = (STUB_BEND_LSB + BEND_W > STUB_MODULE_LSB + GEO_ADDR_W) ?
-    STUB_BEND_LSB + BEND_W : STUB_MODULE_LSB + GEO_ADDR_W;
+localparam integer RAW_STUB_W = (STUB_BEND_END > STUB_MODULE_END) ? STUB_BEND_END : STUB_MODULE_END;
 // trailer
 localparam integer TRL_CRC_LSB = 0;
 localparam integer CRC_W = 16;
