@@ -325,6 +325,13 @@ readout reads the four columns of one stage per cycle, also from
   after ``S_F``, as before.
 
 The two pages hold 2 x 4,096 cells of 12-bit lane masks, 98 kbit of flops.
+The wide readout alone, synthesized at full size, has 197,082 cells after the
+timing step's repair (355,152 as synthesized), 15,527 flops and
+2,694,433 um² of cell area. Its worst register-to-register setup slack at
+the slow corner is +5.04 ns, on a path of the window builder, not of the
+ranked store (``make synth SYNTH_TOP=mtf_ht_readout SYNTH_LIST=rtl/mtf_ht.f
+SYNTH_BUILD=build/synth_wide VERILOG_DEFINES='-DMTF_IHP_MACRO -DMTF_WIDE'``).
+The wide array has not been synthesized.
 The small wide configuration (``MTF_WIDE`` with ``MTF_SMALL``) has 8
 columns of 8 bins in two stages: stage 0 holds columns 3, 4, 2 and 5, and
 stage 1 columns 1, 6, 0 and 7, which is the scan order.
