@@ -3037,11 +3037,6 @@ planted in the gate instead of M03 the proof fails as well.
      - smtbmc yices, prove, k-induction depth 2
      - PASS
      - 6 s
-   * - ``M03``, ``small_wide``
-     - The same with ``MTF_SMALL`` and ``MTF_WIDE`` (4 column pairs)
-     - smtbmc yices, prove, k-induction depth 2
-     - PASS
-     - 16 s
    * - ``M03``, ``cover``
      - The three cover points in ``MTF_SMALL``
      - smtbmc yices, cover, depth 8
@@ -3049,7 +3044,7 @@ planted in the gate instead of M03 the proof fails as well.
      - 3 s
 
 The run times are those that SBY reports in one run of ``make
-mutants/sby/M03`` with the three tasks side by side, under a load average of
+mutants/sby/M03`` with the tasks side by side, under a load average of
 about 22. The target took 18 s of wall time.
 
 The full-size module is not proven. Its 16 column pairs hold 49,152 cells in
@@ -3068,12 +3063,15 @@ average of 20 to 25:
   and its induction step had not finished after 8 minutes. yices finished
   neither step in 5 minutes.
 
-The time grows quickly with the array, from 6 s for 2 column pairs to 16 s
-for 4. The argument itself does not depend on the size. The invariants are
+The time grows quickly with the array. A task with ``MTF_WIDE`` added (4
+column pairs) passed in 16 s on the array of one column pair per stage. The
+wide array now holds two column pairs per stage, whose registers the miter
+does not name, so that task was removed and the wide array is not proven.
+The argument itself does not depend on the size. The invariants are
 written over the module's generate loops and are the same at every size. A
 cell's update depends only on the event marker and the select of its stage
 and on the active bit of its lane, so the number of lanes and bins does not
-enter it, and the chain of stages is proven for 2 and for 4 column pairs.
+enter it.
 
 M11 (``shift_clamp`` of ``rtl/mtf_kf_update_func.vh``, sign of the clamp
 when a left shift overflows) survives every test. ``unit/kf`` with its

@@ -1,9 +1,8 @@
-# The proof runs in the small configuration (MTF_SMALL), with 2 and with 4
-# column pairs. At full size neither yices nor bitwuzla finished the
-# induction step of the same miter in 5 minutes.
+# The proof runs in the small configuration (MTF_SMALL, 2 column pairs). At
+# full size neither yices nor bitwuzla finished the induction step of the
+# same miter in 5 minutes.
 [tasks]
 small
-small_wide
 cover
 
 [options]
@@ -16,8 +15,7 @@ cover: depth 8
 smtbmc yices
 
 [script]
-~small_wide: read_slang -DMTF_SMALL --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
-small_wide: read_slang -DMTF_SMALL -DMTF_WIDE --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
+read_slang -DMTF_SMALL --no-implicit-memories --top mutant_m03_miter mtf_ht_array.v mtf_ht_array_gate.v mutant_m03_miter.sv
 hierarchy -top mutant_m03_miter
 proc
 opt_clean
