@@ -13,15 +13,23 @@ import tempfile
 SEED = "martigny-tf mutants draw 1"
 FIRST_ID = 1
 PER_CLASS = 15  # control lines, and as many datapath lines
+FILES = "rtl/mtf_*.v"
+
+# LATER DRAWS
+# "draw.py SEED FIRST_ID PER_CLASS GLOB" draws the rows of units added later
+# from their own files only.
+if len(sys.argv) == 5:
+    SEED, FIRST_ID, PER_CLASS, FILES = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
 
 UNIT = [("mtf_crc16_64", "link_rx"), ("mtf_link_", "link_rx"), ("mtf_ht", "ht"),
         ("mtf_kf", "kf"), ("mtf_rz_", "rz_filter"), ("mtf_stub_collect", "stub_collect"),
         ("mtf_track_sel", "track_sel"), ("mtf_regs", "regs"), ("mtf_stub_fmt", "stub_fmt"),
-        ("mtf_stub_buf", "stub_buf"), ("mtf_out", "out")]
+        ("mtf_stub_buf", "stub_buf"), ("mtf_out", "out"), ("mtf_z0_hist", "z0_hist")]
 TEST = {"kf": "unit/kf", "ht": "unit/ht", "link_rx": "top/lane_id_mismatch",
         "stub_fmt": "top/geo_banks", "stub_buf": "top/full_rate",
         "stub_collect": "top/multi_muon", "rz_filter": "top/multi_muon",
-        "track_sel": "top/equal_qpt_pair", "out": "top/record_fifo_stall", "regs": "top/apb_regs"}
+        "track_sel": "top/equal_qpt_pair", "out": "top/record_fifo_stall", "regs": "top/apb_regs",
+        "z0_hist": "unit/z0_hist"}
 CONTROL = re.compile(r"state|valid|ready|count|cnt|ptr|pointer|addr|busy|done|start|first|last"
                      r"|full|empty|req|ack|grant|pend|enable|_en$|^en_|^we$|^re$|stall|lock|phase"
                      r"|round|slot|pop|push|release|miss|level|wait|launch|open|close|sel|step"
@@ -243,7 +251,7 @@ def candidates(path):
 
 
 def main():
-    files = sorted(glob.glob("rtl/mtf_*.v"))
+    files = sorted(glob.glob(FILES))
     files = [f for f in files if not re.search(r"mtf_(ram_|reset_sync|top\.v)", f)]
     pool = {"control": {}, "data": {}}
     for path in files:
@@ -272,8 +280,7 @@ def main():
     for number, row in enumerate(sorted(rows), FIRST_ID):
         path, line_number, cls, line, (operator, new) = row
         unit = unit_of(path.split("/")[-1])
-        result = "not run: no run yet" if unit in ("kf", "ht") else \
-            "not run: top-level cases do not pass yet"
+        result = "not run: no run yet"
         writer.writerow([f"M{number:02d}", unit, path, line_number, cls, operator,
                          f"``{line.strip()}``", f"``{new.strip()}``", TEST[unit], result])
 

@@ -16,6 +16,7 @@ ROOT = "build/mutants"
 SHARED = f"{ROOT}/shared"
 CASE_DIR = "build/tb/cases"
 KF_VECTORS = f"{ROOT}/kf_vectors.txt"
+Z0_HIST_VECTORS = f"{ROOT}/z0_hist_vectors.txt"
 
 # Every bench is built without module inlining and without the DFG pass, so
 # that a change to one module changes only the C++ of that module and ccache
@@ -29,6 +30,8 @@ BENCH = {
     "top": ["-Idv/tb", "--top-module", "tb_top", "-o", "Vtb_top", "-f", "dv/tb/tb_top.f"],
     "kf": ["-Idv/unit/kf", "--top-module", "tb_kf", "-o", "Vtb_kf", "-f", "dv/unit/kf/kf.f"],
     "ht": ["-Idv/unit/ht", "--top-module", "tb_ht", "-o", "Vtb_ht", "-f", "dv/unit/ht/ht.f"],
+    "z0_hist": ["-Idv/unit/z0_hist", "--top-module", "tb_z0_hist", "-o", "Vtb_z0_hist", "-f",
+                "dv/unit/z0_hist/z0_hist.f"],
 }
 SELECT = "mutant_id"
 
@@ -335,6 +338,8 @@ def command(bench, test, row):
     name = row["id"] if row else "base"
     if bench == "kf":
         return [binary, *SIM_ARGS, *select, f"+vectors={KF_VECTORS}"]
+    if bench == "z0_hist":
+        return [binary, *SIM_ARGS, *select, f"+vectors={Z0_HIST_VECTORS}"]
     if bench == "ht":
         return [binary, *SIM_ARGS, *select]
     case = test.split("/")[1]
@@ -404,6 +409,12 @@ def inputs(tests, jobs):
         if subprocess.run([sys.executable, "dv/unit/kf/gen_vectors.py", "--out",
                            KF_VECTORS]).returncode != 0:
             return "kf vectors"
+    # Written once here, because the bench would write its default file from
+    # every run at once.
+    if any(bench_of(test) == "z0_hist" for test in tests) and not os.path.exists(Z0_HIST_VECTORS):
+        if subprocess.run([sys.executable, "dv/unit/z0_hist/gen_vectors.py", "--out",
+                           Z0_HIST_VECTORS]).returncode != 0:
+            return "z0_hist vectors"
     return None
 
 
