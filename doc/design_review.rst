@@ -177,3 +177,104 @@ case script writes:
 - ``lane_id_tie`` ties two groups of six headers twice. In one event the
   group of lane 0 carries the correct IDs, and in the other it carries a
   wrong bunch ID and still wins.
+
+Later work
+----------
+
+The vertex histogram and the wide array were reviewed the same way, one pass
+for each, from the requirements, the specification and their plan. Their
+rows follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 36 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1. One track in bin 64 gives windows 63, 64 and 65 the same sum.
+       With the lowest window winning, ``VTX_Z0`` lay one bin below the only
+       track and its mask bit was clear. Every cluster in one or two bins
+       ties.
+     - High
+     - A tie goes to the larger centre bin, then to the lowest window.
+     - ``vtx_lone_bin``, ``vtx_two_bins``, ``vtx_equal_windows``,
+       ``unit/z0_hist``, ``model/test_vertex``
+   * - V2. With ``tready`` low from the header of event n until after the
+       vertex of n + 1 was ready, one vertex register held the result of
+       n + 1 when the trailer of n left. After an event dropped whole two
+       held records can carry the same tag.
+     - High
+     - out keeps the vertex in each of its 16 event records, written in
+       release order and skipping events dropped whole. The tag is only
+       asserted.
+     - ``vtx_stalled``, ``vtx_after_drop``, ``vtx_trunc``, the vertex
+       assertions of ``mtf_out_chk``
+   * - V3. About 25 cycles from the ranked set (``S + 270``) to a complete
+       record left no margin for out's path under a trailer at
+       ``S + D_OUT + 25``, and moving ``D_OUT`` had only the 6 cycles between
+       the worst latency of 314 and the 320 allowed.
+     - Medium
+     - The trailer leaves at the later of the cycle after the last track and
+       ``S + D_VTX`` (``D_VTX = 304``, at most ``D_OUT + 35``). The record
+       reaches out at ``S_F + 290``. ``D_OUT`` and every track stay.
+     - ``vtx_full_rate`` (1,000 events, every trailer at its cycle),
+       ``full_rate``, ``formal/contract_mtf_out``, ``formal/out_frames``
+   * - V4. A saturated track with ``Z0`` clamped to +8191 and a large weight
+       falls into the last bin, where the range check does not reject it at
+       the coarser bin widths, and makes a false peak.
+     - Medium
+     - A track with ``SAT`` set is not entered.
+     - ``vtx_sat``, ``vtx_range_ends_4``, ``vtx_range_ends_6``
+   * - V5. ``VTX_CNT`` had no rule for an event dropped whole or cut by a
+       reset, and ``VTX_MIN_SUM = 0`` made an empty event a valid vertex
+       at -254 mm.
+     - Low
+     - ``VTX_CNT`` counts trailers transferred with ``VTX_VALID`` set, with
+       rows in the reset and counter rules. ``VTX_MIN_SUM`` is legal from 1
+       to 6,120 and other writes are refused.
+     - ``vtx_regs``, ``vtx_reset_fill``, ``vtx_reset_wait``,
+       ``vtx_reset_apb``, ``unit/regs``
+   * - W1. A merge of two ranked stores needs at least six stages, which ran
+       the replay to ``S + 110`` while the fill of the event three slots
+       later took the same bank from ``S + 108``, and put the worst latency
+       at 320.
+     - High
+     - No merge. The plan's fix, two columns read per cycle, could not meet
+       ``T_CAND_READY`` either, because the readout of the default build
+       already reads one column pair per cycle in 16 cycles. Each wave stage
+       of the wide array holds two column pairs, and the readout reads four
+       columns a cycle into the one ranked store, in the key order of the
+       specification. ``T_CAND_READY`` and every later offset stay.
+     - ``top_wide/cand_cap``, ``unit/ht_wide``,
+       ``formal/ht_readout_once_wide``, ``formal/contract_mtf_ht_wide``,
+       ``formal/stub_buf_banks_wide``
+   * - W2. A 1.5 GeV/c track in column 63 bends by about 24 half-strips, and
+       the 5-bit bend saturates at 15, so every track below about
+       2.2 GeV/c voted outside its own column.
+     - High
+     - The wide stub beat carries a 7-bit bend in bits ``[38:32]``, and the
+       bend window is clamped to columns 0 to 63.
+     - ``top_wide/qpt_edges``, ``unit/stub_fmt_wide``
+   * - W3. More modules on the outer layers needed 18 to 20 geometry banks,
+       which the 10-bit module ID and the owner registers cannot address.
+     - High
+     - The wide toy keeps the module counts and makes the outer modules
+       wider within the 12-bit strip field.
+     - ``top_wide/outer_edge``, ``model/test_wide``
+   * - W4. At 64 columns, 60 of the 768 r-phi scattering entries pass 65,535
+       and clipped, and the double fit reads the same table, so the accuracy
+       figures would not show it.
+     - Medium
+     - The wide build's r-phi entry is 18 bits.
+     - ``unit/kf_wide``, ``model/test_wide``, ``make accuracy-wide``
+   * - W5. The 17-bit ``QPT`` at 1/2048 column covers 32 columns each way,
+       so fits in the wide array's edge columns saturated.
+     - Medium
+     - The wide build's ``QPT`` LSB is 1/1024 column, and ``KF_KR`` is
+       limited to 196,607 so that the seed stays in its format.
+     - ``top_wide/qpt_edges``, ``unit/kf_wide``
+
+``make accuracy-wide`` runs outside CI, and the other tests of these rows
+run in ``.ci/run``.

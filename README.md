@@ -5,7 +5,9 @@ six-layer barrel silicon tracker. It takes twelve 64-bit stub lanes, finds
 track candidates in a 32 x 64 Hough-transform array, fits them with eight
 Kalman-filter engines and sends up to 24 fitted helix tracks per event on a
 128-bit stream. It accepts one event every 36 cycles at 80 MHz and sends
-each event's header a fixed 274 cycles after the event's slot start.
+each event's header a fixed 274 cycles after the event's slot start. Each
+event's trailer carries a primary-vertex estimate from an on-chip z0
+histogram of its tracks.
 
 ```
  s_axis x12 ──► link_rx ──► stub_fmt ──┬──► stub_buf ─────── replay ──┐
@@ -16,6 +18,8 @@ each event's header a fixed 274 cycles after the event's slot start.
  m_axis ◄── out ◄── track_sel ◄── kf (8 engines, calendar dispatch) ◄── rz_filter
  (128 b)    fixed   chi2, dups,    r-phi and r-z two-state filters      seeds, windows
             latency ownership, pT
+             ▲          │
+             └─ z0_hist ◄┘  128-bin weighted z0 histogram, peak, track mask
 
  APB4 ──► regs: configuration, geometry and scattering tables, counters, status, irq
 ```
@@ -45,11 +49,19 @@ block through `sw/mtf_regs.h`.
 - Track selection by chi-square cut, pairwise duplicate removal, phi0
   ownership and a pT sort, and an output with a fixed header time,
   truncation under back-pressure and an abort trailer after a reset.
+- A vertex histogram of the selected tracks' z0, weighted by a table over
+  |q/pT|, whose best window of three bins gives each event's vertex, its
+  weight sum and a mask of the tracks near it, sent in the trailer.
 - An APB4 register file with table windows, counters, W1C status and an
   interrupt.
 - A small configuration (`MTF_SMALL`, file list `rtl/mtf_top_small.f`) of
   2 lanes, one per layer, a 4 x 8 array, 4 candidates and 2 engines, which
   runs the whole chain for the proofs and the layout.
+- A wide build (`MTF_WIDE`, file list `rtl/mtf_top_wide.f`) with a 64 x 64
+  Hough array at the same column width, which reaches a pT of 1.5 GeV/c,
+  a 7-bit bend in the stub beat and 18-bit r-phi scattering entries. The
+  default build is unchanged by it. `rtl/mtf_top_wide_small.f` gives its
+  small configuration of 8 columns.
 - A bound assertion on every two-port RAM that no read and write of one
   address fall in the same cycle, and an event-marker contract on every unit
   of the event path, proven on the unit and bound into every simulation.
