@@ -8,7 +8,6 @@ module tb_gate_stub_fmt;
 
   localparam integer RESET_CYCLES = 20;
   localparam integer CHECK_CYCLES = 50;
-  localparam integer RAW_STUB_W = STUB_MODULE_LSB + GEO_ADDR_W;
   localparam integer OWNER_W = 4;
   localparam integer ENTRY_W = $clog2(GEO_BANK_DEPTH);
   localparam integer N_ENTRY_TEST = 3;

@@ -4,9 +4,6 @@ module tb_stub_fmt;
 
   `include "mtf_defs.vh"
 
-  localparam integer MODULE_END = STUB_MODULE_LSB + GEO_ADDR_W;
-  localparam integer BEND_END = STUB_BEND_LSB + BEND_W;
-  localparam integer RAW_STUB_W = (BEND_END > MODULE_END) ? BEND_END : MODULE_END;
   localparam integer OWNER_W = 4;
 
   // DUT
