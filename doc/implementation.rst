@@ -245,16 +245,15 @@ violations but does not count them.
   bands and TopMetal1 open for signals. No x position puts every Metal2 pin of
   the tile on a Metal2 track, because the pins do not follow the 0.42 um
   pitch. The script takes the offset past a track that puts a track through
-  the most signal pins, 0.25 um and 225 of 342 for this tile. The tiles are
-  placed through the database, because ``place_macro`` moves a tile until
-  one pin is centred on a track. With ``place_macro`` the tiles ended
-  0.36 um past a track (217 pins). The layout in the README table was made
-  that way and with the common 0.5 ns minimum input delay. It also has 18
-  slew and 13 capacitance violations of at most 0.14 ns. A run with the
-  placement of the script and the 0.2 ns delay was stopped in detailed
-  routing after 27 iterations, still at 115 violations, all shorts and
-  spacing faults on Metal4, Metal5 and TopMetal1 over the tile rows, and
-  falling by about 2 an iteration at 7 minutes each.
+  the most signal pins, 0.25 um and 225 of 342 for this tile, and places
+  the tiles through the database, because ``place_macro`` moves a tile
+  until one pin is centred on a track. That placement, with a 0.2 ns
+  minimum input delay, was stopped in detailed routing after 27 iterations,
+  still at 115 violations, all shorts and spacing faults on Metal4, Metal5
+  and TopMetal1 over the tile rows. The earlier passing layout had the tiles
+  where ``place_macro`` put them, 0.36 um past a track (217 pins), so
+  ``mtf_stub_fmt`` sets ``MTF_PLACE_MACRO = 1`` and the script places its
+  tiles that way again, now under the common port budget.
 - At full size ``mtf_stub_buf`` has a floorplan of its own. Each lane's five
   256x16 tiles form one row, and the twelve rows face in pairs across six
   logic bands, so the slot counts and write address of a lane sit between
@@ -348,10 +347,15 @@ synthesis, routing and the sign-off checks have not been run at full size.
   the floorplan database stopped with a segmentation fault while it read the
   pins above the top routing layer.
 
-The README table gives the result of every run. Its times are wall times on
-the shared machine, with two layouts and other jobs running. Every run used
-the RTL and scripts of this tree except ``mtf_stub_fmt``, which ran with the
-tile placement and input delay given above.
+The README table gives the result of every run on the current port budget,
+with the commit whose RTL and scripts it used. Its times are wall times on
+the shared machine, with three layouts, a full-size synthesis and other
+builds running. The runs on commit ``419467d`` used a ``syn/repair_cap.tcl``
+that gave up where a hold repair reached its buffer cap. They passed, so no
+repair reached the cap, and the later script with its repair rounds would
+have made the same layout. ``mtf_kf_layer_ram`` ran on a tree that differed
+from ``419467d`` only in the ``mtf_kf_update`` block of ``syn/config.mk``.
+The layouts made on the earlier budget are not carried over.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

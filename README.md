@@ -116,26 +116,35 @@ the coverage of each unit and the points that no test reaches are in its
 Coverage section. The proofs (`make formal`) and the mutants (`make
 mutants`) are described in its Formal and Mutants sections.
 
+### Vertex
+
+The requirements set no target for the vertex. The sample of `make vertex`
+has per event a hard-scatter vertex with 8 tracks from a falling pT
+spectrum of 3 GeV/c or more, 8 pileup tracks from other z0 positions and
+150 noise stubs, at full rate.
+
+| Figure | Measured | Measured by |
+|---|---|---|
+| RTL trailers against the model, 1,000 events | 0 differences, every trailer at its cycle | `make vertex` |
+| Events whose `VTX_Z0` lies within `VTX_WIN` (6 mm) of the true vertex | 994 of 1,000 (99.4 %) | `make vertex` |
+| RMS of `VTX_Z0` minus the true vertex z0, valid vertices | 2.98 mm over 1,000 valid vertices (mean 0.04 mm) | `make vertex` |
+
 ### Wide build
 
-The wide build (`MTF_WIDE`, file list `rtl/mtf_top_wide.f`, and
-`rtl/mtf_top_wide_small.f` for the small wide configuration) has a 64 x 64
-array that reaches 1.5 GeV/c. Its targets are those of the default build
-over its own range. Only the model has been measured so far, because no
-wide bench builds yet (Known issues). The specification's worst latency is
-the default build's 314 cycles, because the wide build keeps the schedule.
+The wide build (`MTF_WIDE`) has its own make targets for the requirements'
+figures over its range, pT of 1.5 GeV/c or more. The specification's worst
+latency is the default build's 314 cycles, because the wide build keeps the
+schedule.
 
-| Figure | Measured | Target | Met | Measured by |
-|---|---|---|---|---|
-| Model alone, 10,000 single muons, 1.5 to 100 GeV/c: RMS of (chip - double fit) / RMS of (double fit - truth), q/pT, phi0, cot(theta), z0 | 0.0022, 0.0049, 0.0165, 0.0130 | at most 0.05 | yes | `make accuracy-wide` |
-| Same run, mean of (chip - double fit) / RMS of (double fit - truth) | 0.0000, 0.0004, 0.0001, 0.0015 | at most 0.01 | yes | `make accuracy-wide` |
-| Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | yes | `make accuracy-wide` |
-| Model alone, efficiency for pT of 1.5 GeV/c or more, 1,000 events with 300 noise stubs | 0.9970 (997 of 1,000) | at least 0.95 | yes | `make accuracy-wide` |
-| Same run, unmatched tracks per event | 0.001 | at most 1.0 | yes | `make accuracy-wide` |
-| Model alone on the stimulus of `make efficiency-wide` (2,000 events, 300 noise stubs), efficiency and unmatched tracks per event | 0.9975 (1,995 of 2,000), 0.001 | at least 0.95, at most 1.0 | yes | `MTF_WIDE=1 python3 model/compare.py build/wide_targets/efficiency-wide/stim.hex - --double` |
-| RTL against the model, the five fit figures on 10,000 muons | not measured, the wide bench does not build | exact, as above | no | `make fit-accuracy-wide` |
-| RTL efficiency and unmatched tracks, 2,000 events with 300 noise stubs | not measured, the wide bench does not build | 0.95, 1.0 | no | `make efficiency-wide` |
-| RTL throughput at 384 stubs over 1,000 events, worst latency | not measured, the wide bench does not build | no drop, at most 320 cycles | no | `make throughput-wide` |
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Model alone, 10,000 single muons, 1.5 to 100 GeV/c: RMS of (chip - double fit) / RMS of (double fit - truth), q/pT, phi0, cot(theta), z0 | 0.0022, 0.0049, 0.0165, 0.0130 | at most 0.05 | `make accuracy-wide` |
+| Same run, mean of (chip - double fit) / RMS of (double fit - truth) | 0.0000, 0.0004, 0.0001, 0.0015 | at most 0.01 | `make accuracy-wide` |
+| Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | `make accuracy-wide` |
+| RTL against the model on the same 10,000 muons | not measured (Known issues) | exact | `make fit-accuracy-wide` |
+| RTL efficiency for pT of 1.5 GeV/c or more, 2,000 events with 300 noise stubs, and unmatched tracks per event | 0.9975 (1,995 of 2,000), 0.001 unmatched, 0 differences from the model | at least 0.95, at most 1.0 | `make efficiency-wide` |
+| RTL throughput, 384 stubs per event, one event every 36 cycles | 1,000 events, no drop, worst latency 252 cycles | 1,000 events, at most 320 cycles | `make top_wide/full_rate` |
+| RTL fit load, 48 fits started in every 36-cycle window | 1,000 events, no fit dropped, worst latency 282 cycles | no drop, at most 320 cycles | `make top_wide/fit_full_load` |
 
 ## Synthesis
 
@@ -156,15 +165,32 @@ before placement. The method and the worst paths are in
 | `mtf_track_sel` | 141,703 | 26,399 | 2,640,066 | 0 | +5.73 ns | `make synth SYNTH_TOP=mtf_track_sel` |
 | `mtf_out` | 9,034 | 2,760 | 246,659 | 0 | +9.47 ns | `make synth SYNTH_TOP=mtf_out` |
 | `mtf_regs` | 34,985 | 8,012 | 756,726 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
-| `mtf_top`, sum of the ten units | 3,497,207 | 438,979 | 55,480,564 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
+| `mtf_z0_hist` | 64,404 | 7,486 | 972,428 | 0 | +8.33 ns | `make synth SYNTH_TOP=mtf_z0_hist SYNTH_LIST=rtl/mtf_z0_hist.f` |
+| `mtf_top`, sum of the ten units without `mtf_z0_hist` | 3,497,207 | 438,979 | 55,480,564 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
+
+The rows of `mtf_track_sel`, `mtf_out` and `mtf_regs` are those of the
+units before the vertex path was added to them (5,472 more flops in
+`mtf_track_sel`), and they have not been synthesized since (Known issues).
+
+In the wide build the changed units were synthesized alone at full size,
+with the define passed on the command line, because `syn/config.mk` has no
+switch for it yet.
+
+| Unit, full size | Default build | Wide build | Measured by |
+|---|---|---|---|
+| `mtf_ht_readout` | 123,675 cells, 12,431 flops, 1,799,028 um^2, +5.33 ns (in the full-size join of unit models, `make synth SYNTH_TOP=mtf_top`) | 197,082 cells, 15,527 flops, 2,694,433 um^2, +5.04 ns | `make synth SYNTH_TOP=mtf_ht_readout SYNTH_LIST=rtl/mtf_ht.f SYNTH_BUILD=build/synth_wide VERILOG_DEFINES='-DMTF_IHP_MACRO -DMTF_WIDE'` |
+| `mtf_kf_engine` | 217,086 cells, 23,582 flops, 3,404,335 um^2, +3.71 ns | 222,335 cells, 23,762 flops, 3,448,420 um^2, +3.92 ns | `syn/synth.sh mtf_kf_engine rtl/mtf_kf.f`, with `VERILOG_DEFINES` set as above for the wide build |
 
 ## Timing between units
 
-The top glue was timed at the small size only, with every unit as its timing
-model (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`, ideal clock, setup
-at the slow corner and hold at both), and the run passes. The models and
-what they leave out are described in `doc/implementation.rst` (Timing
-between units).
+The top glue is timed with every unit as its timing model (ideal clock,
+setup at the slow corner and hold at both). The models and what they leave
+out are described in `doc/implementation.rst` (Timing between units). The
+table is the small-size run (`make synth SYNTH_TOP=mtf_top
+SYNTH_SIZE=small`), made before the port budget of the layouts changed and
+before the vertex path was added, and not run again since. The full-size
+join (`make synth SYNTH_TOP=mtf_top`) was started on the layout tree and
+has not finished (Known issues).
 
 | Check | Worst slack | Path |
 |---|---|---|
@@ -177,104 +203,110 @@ between units).
 ## Layout
 
 `make pnr` lays out every unit at the small configuration, with
-`mtf_rz_filter` and `mtf_kf` in pieces. The pass criteria, the RTL and
-scripts that each run used and the run times are in
-`doc/implementation.rst` (Layout).
+`mtf_rz_filter` and `mtf_kf` in pieces. Every run below used the port
+budget of `syn/constraint.sdc` from commit `3e68cd2` on: an input changes
+no earlier than 0.2 ns after the clock, and an output stays stable for
+0.2 ns after it. Release 1.0 is to be commit `d5db7ac`, the tree of these
+layouts. The Commit column gives the commit whose RTL and scripts each run
+used. The pass criteria, what differs between the two commits and the run
+times are in `doc/implementation.rst` (Layout).
 
-| Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| `mtf_out` | 10,808 | 225,768 | 791 x 791 um | +4.05 / +4.62 ns | +0.28 / +0.19 ns | 10,904 nets, 0 DRC | pass, 42 min | `make pnr/mtf_out` |
-| `mtf_link_rx` | 9,671 | 208,433 | 753 x 753 um | +3.51 / +4.73 ns | +0.34 / +0.19 ns | 9,710 nets, 0 DRC | pass, 13 min | `make pnr/mtf_link_rx` |
-| `mtf_stub_buf` | 9,844 | 211,826 | 763 x 763 um | +4.77 / +7.21 ns | +0.37 / +0.19 ns | 9,937 nets, 0 DRC | pass, 11 min | `make pnr/mtf_stub_buf` |
-| `mtf_ht` | 14,786 | 210,977 | 852 x 852 um | +1.82 / +6.09 ns | +0.39 / +0.17 ns | 14,862 nets, 0 DRC | pass, 141 min | `make pnr/mtf_ht` |
-| `mtf_stub_collect` | 24,055 | 422,245 | 1,023 x 1,023 um | +4.08 / +6.87 ns | +0.44 / +0.18 ns | 24,411 nets, 0 DRC | pass, 21 min | `make pnr/mtf_stub_collect` |
-| `mtf_regs` | 8,431 | 132,402 | 614 x 614 um | +3.52 / +4.53 ns | +0.26 / +0.19 ns | 8,564 nets, 0 DRC | pass, 13 min | `make pnr/mtf_regs` |
-| `mtf_stub_fmt` | 15,577 and 8 macros | 190,557 and 403,913 of macros | 1,690 x 760 um | +0.74 / +5.65 ns | +0.23 / +0.16 ns | 16,032 nets, 0 DRC | pass, 134 min, with an earlier tile placement and input delay (known issues) | `make pnr/mtf_stub_fmt` |
-| `mtf_rz_filter` (filter, seeds as shells) | 39,609 | 658,547 | 1,343 x 1,343 um | +3.22 / +4.89 ns | +0.32 / +0.15 ns | 40,499 nets, 0 DRC | pass in the second run, 59 min | `make pnr/mtf_rz_filter` |
-| `mtf_rz_seed` (piece of `mtf_rz_filter`) | 9,891 | 112,364 | 669 x 669 um | +1.53 / +5.91 ns | +0.43 / +0.19 ns | 10,074 nets, 0 DRC | pass, 88 min | `make pnr/mtf_rz_seed` |
-| `mtf_kf_recip` (piece of `mtf_kf`) | 6,107 | 68,729 | 531 x 531 um | +3.73 / +6.81 ns | +0.39 / +0.17 ns | 6,132 nets, 0 DRC | pass, 53 min | `make pnr/mtf_kf_recip` |
-| `mtf_kf_meta_ram` (piece of `mtf_kf`) | 3,554 | 65,433 | 503 x 503 um | +5.90 / +7.67 ns | +0.37 / +0.20 ns | 3,568 nets, 0 DRC | pass, 11 min | `make pnr/mtf_kf_meta_ram` |
-| `mtf_kf_view_residual` (piece of `mtf_kf`) | 9,358 | 142,106 | 676 x 676 um | +1.56 / +5.94 ns | +0.34 / +0.19 ns | 9,692 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_view_residual` |
-| `mtf_kf_prep` (piece of `mtf_kf`) | 9,052 | 117,121 | 655 x 655 um | +2.50 / +6.28 ns | +0.32 / +0.16 ns | 9,501 nets, 0 DRC | pass, 29 min | `make pnr/mtf_kf_prep` |
-| `mtf_kf_update` (piece of `mtf_kf`, stages and reciprocal as shells) | 860 | 19,407 | 1,200 x 1,200 um, set by its 7,182 ports | +4.10 / +4.64 ns | +0.20 / +0.13 ns | 4,384 nets, 0 DRC | pass, 27 min | `make pnr/mtf_kf_update` |
-| `mtf_kf_layer_ram` (piece of `mtf_kf`) | 7,748 | 142,561 | 715 x 715 um | +5.46 / +7.48 ns | +0.31 / +0.20 ns | 7,767 nets, 0 DRC | pass, 19 min | `make pnr/mtf_kf_layer_ram` |
-| `mtf_kf_engine` (piece of `mtf_kf`, update and RAMs as shells) | 15,362 | 169,267 | 779 x 779 um | +0.90 / +3.81 ns | +0.33 / +0.19 ns | 16,463 nets, 0 DRC | pass, 25 min | `make pnr/mtf_kf_engine` |
-| `mtf_kf_x_ram` (piece of `mtf_kf`) | 11,537 | 212,691 | 868 x 868 um | +5.27 / +7.43 ns | +0.30 / +0.20 ns | 11,555 nets, 0 DRC | pass, 24 min | `make pnr/mtf_kf_x_ram` |
-| `mtf_kf_view_product` (piece of `mtf_kf`) | 22,812 | 258,568 | 1,097 x 1,097 um | +1.04 / +5.73 ns | +0.47 / +0.19 ns | 22,906 nets, 0 DRC | pass, 23 min | `make pnr/mtf_kf_view_product` |
-| `mtf_kf_view_numerator` (piece of `mtf_kf`) | 13,269 | 159,010 | 774 x 774 um | +1.47 / +5.92 ns | +0.38 / +0.19 ns | 13,604 nets, 0 DRC | pass, 63 min | `make pnr/mtf_kf_view_numerator` |
-| `mtf_kf_view_product_rz` (piece of `mtf_kf`) | 22,689 | 257,550 | 1,094 x 1,094 um | +0.99 / +5.72 ns | +0.41 / +0.17 ns | 22,769 nets, 0 DRC | pass, 37 min | `make pnr/mtf_kf_view_product_rz` |
-| `mtf_kf_view_numerator_rz` (piece of `mtf_kf`) | 13,288 | 159,148 | 777 x 777 um | +1.47 / +5.94 ns | +0.30 / +0.19 ns | 13,628 nets, 0 DRC | pass, 30 min | `make pnr/mtf_kf_view_numerator_rz` |
-| `mtf_kf_view_gain` (piece of `mtf_kf`) | 25,907 | 299,095 | 1,161 x 1,161 um | +1.06 / +5.77 ns | +0.32 / +0.14 ns | 26,119 nets, 0 DRC | pass, 51 min | `make pnr/mtf_kf_view_gain` |
-| `mtf_kf_view_state` (piece of `mtf_kf`) | 15,519 | 181,246 | 843 x 843 um | +0.88 / +5.68 ns | +0.42 / +0.20 ns | 15,836 nets, 0 DRC | pass in the second run, 32 min | `make pnr/mtf_kf_view_state` |
-| `mtf_kf_p_ram` (piece of `mtf_kf`) | 21,840 | 405,128 | 1,176 x 1,176 um | +3.89 / +6.91 ns | +0.48 / +0.20 ns | 21,813 nets, 0 DRC | pass, 41 min | `make pnr/mtf_kf_p_ram` |
-| `mtf_kf` (glue, engines, prep and reciprocal as shells) | 29,224 | 447,964 | 1,186 x 1,186 um | +0.39 / +3.28 ns | +0.48 / +0.20 ns | 30,621 nets, 0 DRC | pass, 30 min | `make pnr/mtf_kf` |
-| `mtf_track_sel` | 30,734 | 510,881 | 1,125 x 1,125 um | +3.37 / +6.56 ns | +0.46 / +0.19 ns | 30,772 nets, 0 DRC | pass, 54 min | `make pnr/mtf_track_sel` |
+| Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| `mtf_link_rx` | 9,806 | 210,637 | 753 x 753 um | +2.96 / +4.49 ns | +0.48 / +0.19 ns | 9,845 nets, 0 DRC | pass, 30 min | `d5db7ac` | `make pnr/mtf_link_rx` |
+| `mtf_kf_meta_ram` | 3,593 | 66,026 | 503 x 503 um | +5.97 / +7.70 ns | +0.40 / +0.18 ns | 3,603 nets, 0 DRC | pass, 8 min | `419467d` | `make pnr/mtf_kf_meta_ram` |
+| `mtf_kf_layer_ram` | 7,820 | 143,780 | 715 x 715 um | +4.98 / +7.26 ns | +0.48 / +0.20 ns | 7,843 nets, 0 DRC | pass, 74 min | `419467d` | `make pnr/mtf_kf_layer_ram` |
+| `mtf_kf_recip` | 6,115 | 68,871 | 531 x 531 um | +3.13 / +6.56 ns | +0.32 / +0.18 ns | 6,141 nets, 0 DRC | pass, 81 min | `419467d` | `make pnr/mtf_kf_recip` |
+| `mtf_kf_prep` | 9,292 | 121,051 | 655 x 655 um | +1.77 / +6.00 ns | +0.38 / +0.16 ns | 9,742 nets, 0 DRC | pass, 54 min | `d5db7ac` | `make pnr/mtf_kf_prep` |
+| `mtf_kf_view_residual` | 9,806 | 149,389 | 676 x 676 um | +1.11 / +5.70 ns | +0.31 / +0.14 ns | 10,137 nets, 0 DRC | pass, 22 min | `d5db7ac` | `make pnr/mtf_kf_view_residual` |
+| `mtf_kf_update` | 5,310 | 75,733 | 1,200 x 1,200 um | +3.62 / +4.41 ns | +0.09 / +0.04 ns | 7,333 nets, 0 DRC | pass, 25 min | `d5db7ac` | `make pnr/mtf_kf_update` |
+
+Not yet run on this port budget: `mtf_out`, `mtf_stub_buf`, `mtf_ht`, `mtf_stub_collect`, `mtf_regs`, `mtf_stub_fmt`, `mtf_rz_filter`, `mtf_rz_seed`, `mtf_kf_engine`, `mtf_kf_x_ram`, `mtf_kf_view_product`, `mtf_kf_view_numerator`, `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz`, `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_p_ram`, `mtf_kf`, `mtf_track_sel`. Their layouts on the
+earlier budget are not carried over.
 
 Cells after synthesis of each piece are from `make pnr/<piece>
 PNR_STAGE=synth`, with the children of a parent as port shells
 (`doc/implementation.rst`, Units in pieces).
 
-| Piece | Children as port shells | Copies in the small top | Cells after synthesis | Layout |
-|---|---|---|---|---|
-| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 | pass in the second run |
-| `mtf_rz_seed` | none | 16 | 9,706 | pass |
-| `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 | pass |
-| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 | pass |
-| `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 | pass |
-| `mtf_kf_prep` | none | 2 | 7,917 | pass |
-| `mtf_kf_recip` | none | 5 | 5,948 | pass |
-| `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 | pass in the third run |
-| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 | pass |
-| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 | pass |
-| `mtf_kf_view_residual` | none | 4 | 6,899 | pass |
-| `mtf_kf_view_gain` | none | 4 | 30,383 | pass |
-| `mtf_kf_view_state` | none | 4 | 15,219 | pass in the second run |
+| Piece | Children as port shells | Copies in the small top | Cells after synthesis |
+|---|---|---|---|
+| `mtf_rz_filter` | `mtf_rz_seed` | 1 | 24,553 |
+| `mtf_rz_seed` | none | 16 | 9,706 |
+| `mtf_kf` | engine, prep, reciprocal | 1 | 22,923 |
+| `mtf_kf_engine` | `mtf_kf_update` and its four RAMs | 2 | 13,339 |
+| `mtf_kf_layer_ram`, `mtf_kf_meta_ram`, `mtf_kf_p_ram`, `mtf_kf_x_ram` | none (`mtf_ram_1r1w`, 16 words of 87, 40, 242 and 129 bits) | 2 each | 5,692, 2,643, 15,625, 8,431 |
+| `mtf_kf_prep` | none | 2 | 7,917 |
+| `mtf_kf_recip` | none | 5 | 5,948 |
+| `mtf_kf_update` | reciprocal and the five view stages | 2 | 3,936 |
+| `mtf_kf_view_product`, `_rz` | none | 2 each | 27,745, 27,497 |
+| `mtf_kf_view_numerator`, `_rz` | none | 2 each | 12,533, 12,578 |
+| `mtf_kf_view_residual` | none | 4 | 6,899 |
+| `mtf_kf_view_gain` | none | 4 | 30,383 |
+| `mtf_kf_view_state` | none | 4 | 15,219 |
 
 ## Known issues
 
 Each line is a failing check, a missed target or a part not built yet, with
-its reason. This is not release 1.0, because `make pnr` does not pass.
+its reason. This is not release 1.0, because `make pnr` has not passed on
+the port budget of the layout tree.
 
-- `make pnr` does not pass on this tree, because `mtf_stub_fmt` does not
-  route with its current tile placement (below). Every other unit and piece
-  passes with this tree's RTL and scripts (the layout table), each in its
-  own run of `make pnr/<unit>`.
-- The `mtf_kf` glue layout has +0.39 ns of setup slack at the slow corner
-  from `s_job_tag[2]` to `pend_job_reg` against the assumed 3.75 ns input
-  delay (`make pnr/mtf_kf`), where the join of unit models gave this input
-  +1.21 ns before layout (`make build/synth_small/mtf_kf/model_slow.lib
-  SYNTH_SIZE=small`).
-- `mtf_stub_fmt` misses its layout with the SRAM tiles' pins on the Metal2
-  tracks after two attempts: the first left 133 violations where one tile
-  row was off the track grid, and the second, with the placement of
-  `syn/macro_rows.tcl` (0.25 um past a track, 225 of 342 pins on a track)
-  and a 0.2 ns minimum input delay, was stopped in detailed routing after
-  27 iterations with 115 shorts and spacing faults on Metal4, Metal5 and
-  TopMetal1 (`make pnr/mtf_stub_fmt`). The best figure is the passing
-  layout of the table, with the tiles where `place_macro` put them (0.36 um
-  past a track, 217 pins) and the common 0.5 ns minimum input delay, which
-  also has 18 slew and 13 capacitance violations of at most 0.14 ns that
-  the pass criteria do not count.
-- `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns,
-  because repair after clock-tree synthesis reached its buffer cap with
-  every hold slack already above +0.118 ns (`make pnr/mtf_kf_update`).
+- `make pnr` has not passed on the port budget of the layout tree. Seven of
+  its 26 runs have passed, and the other 19 have not been run on it yet
+  (Layout). `mtf_stub_fmt`, with its tiles where `place_macro` puts them,
+  reached 0 violations in its first detailed route (64 iterations, about
+  two hours) and was routing again after antenna repair, at 67 violations,
+  when this tree was written (`make pnr/mtf_stub_fmt`).
+- The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) was
+  started on the layout tree and had not finished when this tree was
+  written. It had built the models of `mtf_link_rx`, `mtf_stub_fmt`,
+  `mtf_stub_buf`, `mtf_ht` and `mtf_stub_collect`. The small-size join in
+  the timing table predates the port budget and the vertex path.
+- The vertex path is not yet through the implementation flow:
+  `mtf_track_sel`, `mtf_out` and `mtf_regs` have not been synthesized since
+  it was added, `mtf_z0_hist` has no layout and no timing model in a join,
+  and the layouts of the three changed units have not been run on their
+  new RTL.
+- The proofs of the vertex path cover its event markers, record timing and
+  order (`formal/contract_mtf_z0_hist`, `formal/event_once`) and the
+  trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
+  The histogram, peak and mask values and the trailer time under
+  back-pressure are checked in simulation only.
+- `vtx_weights_runs` loads no exact counts file, so its `LIST_FULL_CNT`,
+  `FIT_DROP_CNT` and `KF_SAT` are only bounded by the headers.
+- The wide build's fit figures are the model's (`make accuracy-wide`). The
+  RTL run on the same 10,000 muons (`make fit-accuracy-wide`) was started
+  and stopped unfinished to free the machine for CI.
+- The wide build's synthesis takes its define on the command line, because
+  `syn/config.mk` has no switch for it. The wide Hough array, stub format,
+  stub collection and Kalman glue have not been synthesized, the small wide
+  `mtf_ht` has not been laid out, and the full-size default `mtf_ht_array`
+  netlist was not proven unchanged (the small `mtf_ht` and the full-size
+  readout netlists are identical to those before the wide build).
+- No mutant rows have been drawn on the lines that only the wide build
+  has, because `dv/mutants/draw.py` draws by file, not by build.
+- The wide top-level cases are not merged into `make coverage`. The
+  wide-only lines count through the wide unit benches (`unit/ht_wide`,
+  `unit/kf_wide`, `unit/stub_fmt_wide`, `unit/regs_wide` and their small
+  variants). The edge-column cover point of `mtf_cover_chk` counts the
+  default build's `QPT` LSB.
+- `top_wide/fit_full_load` reuses the default generator, which draws q/pT
+  up to 0.3 c/GeV, so it loads only the central columns of the wide array.
+- The wide build clamps the r-phi measurement variance plus scattering at
+  2^18 - 1, 37 % above the toy detector's largest sum. A detector with a
+  larger sum would be clipped there.
+- `mtf_kf_update` repairs hold to a margin of 0.1 ns instead of 0.2 ns, a
+  setting made when its repair stopped at the buffer cap. The common margin
+  has not been tried with the repair rounds of `syn/repair_cap.tcl`.
 - `mtf_stub_buf` at full size meets hold after clock-tree synthesis only
   with its ports timed against a clock 0.8 ns late, a budget for the top
   tree's insertion delay that the run's own tree exceeds at every macro
   (+0.20 ns worst hold, `make pnr/mtf_stub_buf PNR_SIZE=full
   PNR_STAGE=cts`). It has not been placed after clock-tree synthesis or
   routed at full size.
-- Units other than `mtf_stub_fmt` keep a minimum input delay of 0.5 ns,
-  while their neighbours' flops reach them from 0.23 ns, so their layouts
-  repair hold against a later arrival than the top gives them.
-- The paths between units are timed at the small size only, with an ideal
-  clock and no wires, and their hold slack of +0.09 ns at the slow corner
-  and +0.17 ns at the fast one (`make synth SYNTH_TOP=mtf_top
-  SYNTH_SIZE=small`) is the skew that the top clock tree may have.
-  The full-size unit models have not been built and joined.
 - The proofs of `.ci/run` have a wall-clock limit of 20 minutes each, and
   on a machine loaded to about three times its cores `out_frames` and
   `contract_mtf_out` reached it in one run, so such a run fails.
+  `ht_readout_once_wide` took 9.7 and 18.3 minutes in two runs under load.
 - The close IDs of `mtf_link_rx` are proven at the small size only, where
   lane 0 wins every vote, and at 12 lanes the bound checker compares them
   with lane 0 only where every header of the window agrees.
@@ -293,14 +325,18 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   a premise that needs a positive semidefinite covariance, which every
   simulation asserts (`a_s_floor`, `a_cov_psd`) and no proof covers
   (`make mutants/sby/M11` and its three lemmas).
-- M24 is proven equivalent in the small configuration only, because at full
-  size the `stream_reg` partition of eqy does not fit in memory.
-- The mutant rows were drawn from files that were never committed, so
-  `dv/mutants/draw.py` on the committed files does not give them again.
+- Mutant rows M01 to M30 were drawn from files that were never committed,
+  so `dv/mutants/draw.py` on the committed files does not give them again.
+- M03 and M24 are proven equivalent in the small configuration only
+  (`make mutants/sby/M03`, `make mutants/eqy/M24`). At full size the
+  induction step of the M03 miter did not finish with yices or bitwuzla in
+  23 minutes, and the `stream_reg` partition of eqy for M24 does not fit in
+  memory. M28 is the one waived mutant.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
-  Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` is the
-  worst setup path of the `mtf_out` layout (`make pnr/mtf_out`).
+  Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
+  the worst setup path of the `mtf_out` layout on the earlier port budget
+  (`make pnr/mtf_out`).
 - No legal stimulus drops a fit, so a set `FIT_DROP` and the reset rule of
   `FIT_DROP_CNT` are checked against the RTL only in `unit/kf` or not at
   all, and the model's fit schedule rests on two readings that the
@@ -331,16 +367,3 @@ its reason. This is not release 1.0, because `make pnr` does not pass.
   several places in source order, and fails to elaborate the bench when
   one `fork` holds more than one APB call. The bench works around both
   (`doc/verification.rst`, Testbench).
-- No wide bench builds, and the wide build fails the Verilator lint
-  (`make lint-verilator/rtl/mtf_top_wide.f/mtf_top`, and the same for
-  `rtl/mtf_top_wide_small.f`). `mtf_top` passes 32 bits of each stub beat
-  to `mtf_stub_fmt`, which takes 39 in the wide build to reach the bend at
-  `[38:32]`. Every case of `WIDE_CASES` and `WIDE_SMALL_CASES` therefore
-  fails at its bench build, and the wide build's RTL figures are not
-  measured. slang and Yosys accept the narrower connection without a
-  warning, and `make elab-wide-small` passes.
-- In this tree the wide slang lint and `make elab-wide` also stop at
-  `mtf_regs.v`, whose scattering window has no wide branch yet.
-- The edge-column cover point of `mtf_cover_chk` counts the default `QPT`
-  LSB, so it would not be hit by the wide build's edge tracks. The wide
-  cases are not part of `make coverage`.
