@@ -1753,7 +1753,7 @@ input can reach them:
    * - ``mtf_out.v`` 476 to 477
      - The output state register holds only its three states once out of
        reset
-   * - ``mtf_regs.v`` 565 to 566
+   * - ``mtf_regs.v`` 564 to 565
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
    * - ``mtf_kf_recip_table.vh`` 263

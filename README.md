@@ -82,11 +82,15 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of this tree before its last
-changes to `README.md` and `doc/`, printed `161 passed, 0 failed` with no
-known failures in 19 minutes (1,114 s, six jobs, beside two layouts at a
-lower priority), against the aim of half an hour (`doc/verification.rst`,
-Continuous integration). The targets outside CI are `make accuracy`,
+issues. The last run, on a clean clone of this tree before the last changes
+to `dv/coverage.vlt`, `README.md` and `doc/`, printed `224 passed, 1
+failed` with no known failures in 34 minutes (2,015 s, eight jobs, beside
+one layout at a lower priority), against the aim of half an hour
+(`doc/verification.rst`, Continuous integration). The failure was
+`coverage/exclusions`, whose `mtf_regs.v` lines had moved by one. With the
+lines corrected, `make coverage COV_RERUN=0` on that run's data passed. The
+targets outside CI are `make accuracy`, `make accuracy-wide`,
+`make efficiency-wide`, `make fit-accuracy-wide`, `make vertex`,
 `make synth`, `make area/<unit>`, `make pnr`, `make gate` and
 `make gate-rtl`.
 
@@ -109,7 +113,7 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,764 of 2,769), 98.4 % of branches (671 of 682), 43 of 43 cover points hit | at least 90 % each | `make coverage` in the last `.ci/run` |
+| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,967 of 2,973), 98.6 % of branches (769 of 780), 55 of 55 cover points hit | at least 90 % each | `make coverage` on the data of the last `.ci/run` |
 
 How the accuracy runs were made is in `doc/verification.rst` (Running), and
 the coverage of each unit and the points that no test reaches are in its
