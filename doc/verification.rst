@@ -3385,9 +3385,13 @@ number of known failures and ``N passed, N failed``, and fails when a check
 failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
-two cores. The last run from a clean clone, with six jobs (``CI_JOBS=6``)
-beside two layouts of four cores each at a lower priority (``nice`` 15),
-took 1,114 s and printed ``161 passed, 0 failed`` with no known failures:
+two cores. The last run from a clean clone, with eight jobs beside one
+layout of two cores at a lower priority (``nice`` 5), took 2,015 s and
+printed ``224 passed, 1 failed`` with no known failures. The failure was
+the coverage exclusion of ``mtf_regs.v``, whose lines had moved by one. It
+was corrected afterwards, and ``make coverage COV_RERUN=0`` on the data of
+that run then passed. The run is over the aim, because the vertex and wide
+checks added three bench builds and six proofs.
 
 .. list-table::
    :header-rows: 1
@@ -3397,22 +3401,23 @@ took 1,114 s and printed ``161 passed, 0 failed`` with no known failures:
      - Time
      - Result
    * - ``test``
-     - 1,107 s
+     - 2,008 s
      - every check passed
    * - ``coverage``
-     - 1 s
-     - lines, branches and 43 of 43 cover points passed
+     - 2 s
+     - lines, branches and 55 of 55 cover points passed, the exclusion
+       check failed as above
    * - ``formal``
-     - 1,056 s
-     - all 16 proofs passed
+     - 1,535 s
+     - all 20 proofs passed
    * - ``mutants``
-     - 799 s
+     - 1,199 s
      - every row and proof passed
    * - ``lint``
-     - 97 s
+     - 222 s
      - every check passed
    * - ``elab``
-     - 243 s
+     - 943 s
      - every check passed
 
 The proofs are held to ``FORMAL_TIMEOUT`` (1,200 s) of wall time. An
