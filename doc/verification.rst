@@ -3391,7 +3391,8 @@ printed ``224 passed, 1 failed`` with no known failures. The failure was
 the coverage exclusion of ``mtf_regs.v``, whose lines had moved by one. It
 was corrected afterwards, and ``make coverage COV_RERUN=0`` on the data of
 that run then passed. The run is over the aim, because the vertex and wide
-checks added three bench builds and six proofs.
+checks added two top-level bench builds, twelve unit benches and five
+proofs.
 
 .. list-table::
    :header-rows: 1

@@ -275,6 +275,9 @@ the port budget of the layout tree.
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
   The histogram, peak and mask values and the trailer time under
   back-pressure are checked in simulation only.
+- The last `.ci/run` took 34 minutes, over the aim of half an hour, after
+  the vertex and wide checks added two top-level bench builds, twelve unit
+  benches and five proofs.
 - `vtx_weights_runs` loads no exact counts file, so its `LIST_FULL_CNT`,
   `FIT_DROP_CNT` and `KF_SAT` are only bounded by the headers.
 - The wide build's fit figures are the model's (`make accuracy-wide`). The
