@@ -255,11 +255,12 @@ its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of the layout tree.
 
 - `make pnr` has not passed on the port budget of the layout tree. Seven of
-  its 26 runs have passed, and the other 19 have not been run on it yet
-  (Layout). `mtf_stub_fmt`, with its tiles where `place_macro` puts them,
-  reached 0 violations in its first detailed route (64 iterations, about
-  two hours) and was routing again after antenna repair, at 67 violations,
-  when this tree was written (`make pnr/mtf_stub_fmt`).
+  its 26 runs have passed. The runs of `mtf_stub_fmt`, `mtf_regs` and
+  `mtf_stub_buf` had not finished when this tree was written, and the other
+  16 have not been started on this budget (Layout). `mtf_stub_fmt`, with
+  its tiles where `place_macro` puts them, reached 0 violations in its
+  first detailed route (64 iterations, about two hours) and was routing
+  again after antenna repair, at 13 violations (`make pnr/mtf_stub_fmt`).
 - The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) was
   started on the layout tree and had not finished when this tree was
   written. It had built the models of `mtf_link_rx`, `mtf_stub_fmt`,
