@@ -356,7 +356,7 @@ repair reached the cap, and the later script with its repair rounds would
 have made the same layout. ``mtf_kf_layer_ram`` ran on a tree that differed
 from ``419467d`` only in the ``mtf_kf_update`` block of ``syn/config.mk``.
 The layouts made on the earlier budget are not carried over. The run of
-``mtf_regs`` was held stopped for about 40 minutes while CI ran, and its
+``mtf_regs`` was held stopped for about an hour while CI ran, and its
 time includes that.
 
 Units in pieces
