@@ -356,8 +356,8 @@ repair reached the cap, and the later script with its repair rounds would
 have made the same layout. ``mtf_kf_layer_ram`` ran on a tree that differed
 from ``419467d`` only in the ``mtf_kf_update`` block of ``syn/config.mk``.
 The layouts made on the earlier budget are not carried over. The run of
-``mtf_regs`` was held stopped for about an hour while CI ran, and its
-time includes that.
+``mtf_regs`` was held stopped for about an hour and that of ``mtf_stub_buf``
+for about 15 minutes while CI ran, and their times include that.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

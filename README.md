@@ -219,6 +219,7 @@ times are in `doc/implementation.rst` (Layout).
 |---|---|---|---|---|---|---|---|---|---|
 | `mtf_link_rx` | 9,806 | 210,637 | 753 x 753 um | +2.96 / +4.49 ns | +0.48 / +0.19 ns | 9,845 nets, 0 DRC | pass, 30 min | `d5db7ac` | `make pnr/mtf_link_rx` |
 | `mtf_regs` | 8,554 | 134,433 | 614 x 614 um | +3.09 / +4.22 ns | +0.47 / +0.19 ns | 8,689 nets, 0 DRC | pass, 128 min | `d5db7ac` | `make pnr/mtf_regs` |
+| `mtf_stub_buf` | 10,044 | 215,070 | 763 x 763 um | +4.21 / +6.97 ns | +0.46 / +0.19 ns | 10,135 nets, 0 DRC | pass, 24 min | `d5db7ac` | `make pnr/mtf_stub_buf` |
 | `mtf_kf_meta_ram` | 3,593 | 66,026 | 503 x 503 um | +5.97 / +7.70 ns | +0.40 / +0.18 ns | 3,603 nets, 0 DRC | pass, 8 min | `419467d` | `make pnr/mtf_kf_meta_ram` |
 | `mtf_kf_layer_ram` | 7,820 | 143,780 | 715 x 715 um | +4.98 / +7.26 ns | +0.48 / +0.20 ns | 7,843 nets, 0 DRC | pass, 74 min | `419467d` | `make pnr/mtf_kf_layer_ram` |
 | `mtf_kf_recip` | 6,115 | 68,871 | 531 x 531 um | +3.13 / +6.56 ns | +0.32 / +0.18 ns | 6,141 nets, 0 DRC | pass, 81 min | `419467d` | `make pnr/mtf_kf_recip` |
@@ -226,7 +227,7 @@ times are in `doc/implementation.rst` (Layout).
 | `mtf_kf_view_residual` | 9,806 | 149,389 | 676 x 676 um | +1.11 / +5.70 ns | +0.31 / +0.14 ns | 10,137 nets, 0 DRC | pass, 22 min | `d5db7ac` | `make pnr/mtf_kf_view_residual` |
 | `mtf_kf_update` | 5,310 | 75,733 | 1,200 x 1,200 um | +3.62 / +4.41 ns | +0.09 / +0.04 ns | 7,333 nets, 0 DRC | pass, 25 min | `d5db7ac` | `make pnr/mtf_kf_update` |
 
-Not yet run on this port budget: `mtf_out`, `mtf_stub_buf`, `mtf_ht`, `mtf_stub_collect`, `mtf_stub_fmt`, `mtf_rz_filter`, `mtf_rz_seed`, `mtf_kf_engine`, `mtf_kf_x_ram`, `mtf_kf_view_product`, `mtf_kf_view_numerator`, `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz`, `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_p_ram`, `mtf_kf`, `mtf_track_sel`. Their layouts on the
+Not yet run on this port budget: `mtf_out`, `mtf_ht`, `mtf_stub_collect`, `mtf_stub_fmt`, `mtf_rz_filter`, `mtf_rz_seed`, `mtf_kf_engine`, `mtf_kf_x_ram`, `mtf_kf_view_product`, `mtf_kf_view_numerator`, `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz`, `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_p_ram`, `mtf_kf`, `mtf_track_sel`. Their layouts on the
 earlier budget are not carried over.
 
 Cells after synthesis of each piece are from `make pnr/<piece>
@@ -255,10 +256,10 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of the layout tree.
 
-- `make pnr` has not passed on the port budget of the layout tree. Eight of
-  its 26 runs have passed. The runs of `mtf_stub_fmt` and `mtf_stub_buf`
-  had not finished when this tree was written, and the other 16 have not
-  been started on this budget (Layout). `mtf_stub_fmt`, with
+- `make pnr` has not passed on the port budget of the layout tree. Nine of
+  its 26 runs have passed. The run of `mtf_stub_fmt` had not finished when
+  this tree was written, and the other 16 have not been started on this
+  budget (Layout). `mtf_stub_fmt`, with
   its tiles where `place_macro` puts them, reached 0 violations in its
   first detailed route (64 iterations, about two hours) and was routing
   again after antenna repair, at 4 violations (`make pnr/mtf_stub_fmt`).
