@@ -418,10 +418,31 @@ elab-wide-small:
 # into each pin group of SYNTH_WATCH. It fails on any negative slack at a
 # part.
 # SYNTH_SIZE=small builds the MTF_SMALL configuration in build/synth_small/.
+#
+# WIDE=1 builds the wide configuration instead, from rtl/mtf_top_wide.f, or
+# from rtl/mtf_top_wide_small.f with SYNTH_SIZE=small. It builds in
+# build/synth_wide/ or build/synth_wide_small/, so a wide run never takes a
+# part netlist or model of the default build. syn/config.mk reads MTF_WIDE
+# from the list. A run whose list (SYNTH_LIST, PNR_LIST) defines MTF_WIDE
+# without WIDE=1, or the reverse, stops before the flow, because its results
+# would go into the other build's folder.
+WIDE ?=
+$(if $(filter-out 0 1,$(WIDE)),$(error WIDE must be 0 or 1, not $(WIDE)))
+WIDE_BUILD := $(filter 1,$(WIDE))
+wide_list = rtl/mtf_top$(if $(WIDE_BUILD),_wide$(if $(filter small,$(1)),_small)).f
+list_includes = $(shell sed -n 's|^-f \(rtl/[A-Za-z0-9_]*\.f\)$$|\1|p' $(1))
+list_defines = $(shell sed -n 's|^+define+\([A-Za-z0-9_]*\)$$|-D\1|p' $(1))
+list_wide = $(if $(filter -DMTF_WIDE,$(call list_defines,$(1))),1)
+
+# $(call wide_check,run,file list)
+wide_mismatch = $(filter-out $(WIDE_BUILD),$(call list_wide,$(1)))$(filter-out $(call list_wide,$(1)),$(WIDE_BUILD))
+wide_reason = $(if $(WIDE_BUILD),WIDE=1 but $(1) does not define MTF_WIDE,$(1) defines MTF_WIDE without WIDE=1)
+wide_check = $(if $(call wide_mismatch,$(2)),echo "FAIL $(1) ($(call wide_reason,$(2)))"; exit 1;)
+
 SYNTH_TOP ?= mtf_top
-SYNTH_LIST ?= rtl/mtf_top.f
+SYNTH_LIST ?= $(call wide_list,$(SYNTH_SIZE))
 SYNTH_SIZE ?= full
-SYNTH_BUILD ?= build/synth$(if $(filter small,$(SYNTH_SIZE)),_small)
+SYNTH_BUILD ?= build/synth$(if $(WIDE_BUILD),_wide)$(if $(filter small,$(SYNTH_SIZE)),_small)
 export SYNTH_SIZE
 SYNTH_CORES ?= 3
 SYNTH_JOBS ?= 3
@@ -432,11 +453,12 @@ SYNTH_WATCH ?= $(if $(filter mtf_top,$(SYNTH_TOP)),u_kf/s_job_valid* u_kf/s_job_
   u_ht/cfg_r_nom* u_stub_fmt/geo_wdata*)
 synth_out = $(SYNTH_BUILD)/$(1)/$(if $(filter models,$(SYNTH_JOIN)),model_slow.lib,netlist.v)
 SYNTH_PARTS_mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
-  mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
+  mtf_rz_filter mtf_kf mtf_track_sel mtf_z0_hist mtf_out mtf_regs
 SYNTH_PARTS_mtf_kf := mtf_kf_engine
 SYNTH_PARTS_mtf_ht := mtf_ht_array mtf_ht_readout
 SYNTH_PARTS := $(SYNTH_PARTS_$(SYNTH_TOP))
 SYNTH_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(SYNTH_LIST) \
+  $(call list_includes,$(SYNTH_LIST)) \
   syn/config.mk syn/constraint.sdc syn/synth.sh syn/timing.tcl
 SYNTH_FILES_mtf_link_rx := rtl/mtf_link_rx.v rtl/mtf_link_lane.v rtl/mtf_crc16_64.v
 SYNTH_FILES_mtf_rz_filter := rtl/mtf_rz_filter.v rtl/mtf_rz_seed.v
@@ -448,7 +470,8 @@ SYNTH_FILES_mtf_kf_engine := $(filter-out rtl/mtf_kf.v,$(wildcard rtl/mtf_kf*.v 
 
 .PHONY: synth synth-parts
 synth: $(if $(SYNTH_PARTS),synth-parts)
-	@NUM_CORES=$(SYNTH_CORES) SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS)" \
+	@$(call wide_check,synth $(SYNTH_TOP),$(SYNTH_LIST)) NUM_CORES=$(SYNTH_CORES) \
+	  SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS)" \
 	  SYNTH_SHELLS="$(SYNTH_SHELLS)" SYNTH_SHELL_KEEP="$(SYNTH_SHELL_KEEP)" \
 	  SYNTH_JOIN=$(SYNTH_JOIN) MTF_WATCH="$(SYNTH_WATCH)" syn/synth.sh $(SYNTH_TOP) $(SYNTH_LIST)
 
@@ -462,9 +485,9 @@ synth-parts:
 define synth_part
 $(call synth_out,$(1)): $(or $(SYNTH_FILES_$(1)),$(wildcard rtl/$(1)*.v)) $(SYNTH_COMMON) \
   $(foreach part,$(SYNTH_PARTS_$(1)),$(call synth_out,$(part))) $(if $(SYNTH_PARTS_$(1)),syn/join.tcl)
-	@NUM_CORES=1 SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS_$(1))" \
-	  SYNTH_SHELLS= SYNTH_SHELL_KEEP= SYNTH_JOIN=$(SYNTH_JOIN) MTF_WATCH= \
-	  syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
+	@$(call wide_check,synth $(1),$(SYNTH_LIST)) NUM_CORES=1 \
+	  SYNTH_BUILD=$(SYNTH_BUILD) SYNTH_PARTS="$(SYNTH_PARTS_$(1))" SYNTH_SHELLS= SYNTH_SHELL_KEEP= \
+	  SYNTH_JOIN=$(SYNTH_JOIN) MTF_WATCH= syn/synth.sh $(1) $(SYNTH_LIST) || test -f $$@
 endef
 $(foreach part,$(SYNTH_PARTS_mtf_top) $(SYNTH_PARTS_mtf_kf) $(SYNTH_PARTS_mtf_ht),$(eval $(call synth_part,$(part))))
 
@@ -499,11 +522,14 @@ area/%:
 # unless PNR_PARAMS.<piece> (NAME=VALUE ...) overrides them, and in
 # $(PNR_BUILD)/<piece>/. "make pnr/<piece>" runs one piece and "make pnr"
 # runs every unit and piece.
+#
+# WIDE=1 lays out the wide configuration from rtl/mtf_top_wide_small.f (or
+# rtl/mtf_top_wide.f with PNR_SIZE=full) in build/pnr_wide/.
 PNR_UNITS ?= mtf_stub_fmt mtf_link_rx mtf_stub_buf mtf_ht mtf_stub_collect mtf_rz_filter \
-  mtf_kf mtf_track_sel mtf_out mtf_regs
-PNR_LIST ?= rtl/mtf_top.f
+  mtf_kf mtf_track_sel mtf_z0_hist mtf_out mtf_regs
+PNR_LIST ?= $(call wide_list,$(PNR_SIZE))
 PNR_SIZE ?= small
-PNR_BUILD ?= build/pnr
+PNR_BUILD ?= build/pnr$(if $(WIDE_BUILD),_wide)
 PNR_CORES ?= 4
 PNR_MEMORY_KB ?=
 PNR_STAGE ?=
@@ -533,7 +559,8 @@ PNR_RAM_INSTANCE.mtf_kf_layer_ram := g_layer_ram[1].u_ram
 PNR_RAM_INSTANCE.mtf_kf_meta_ram := u_meta_ram
 PNR_RAM_INSTANCE.mtf_kf_p_ram := u_p_ram
 PNR_RAM_INSTANCE.mtf_kf_x_ram := u_x_ram
-pnr_ram_params = $(or $(shell $(SLANG) -q $(if $(filter small,$(PNR_SIZE)),-DMTF_SMALL) -Irtl \
+pnr_ram_params = $(or $(shell $(SLANG) -q \
+  $(sort $(if $(filter small,$(PNR_SIZE)),-DMTF_SMALL) $(call list_defines,$(PNR_LIST))) -Irtl \
   -f rtl/mtf_kf.f --top mtf_kf_engine --ast-json - \
   --ast-json-scope 'mtf_kf_engine.$(PNR_RAM_INSTANCE.$(1))' | $(PYTHON) -c 'import json, sys; \
   members = json.load(sys.stdin)["body"]["members"]; \
@@ -546,7 +573,8 @@ PNR_RUNS := $(foreach unit,$(PNR_UNITS),$(or $(PNR_PIECES.$(unit)),$(unit)))
 pnr: $(addprefix pnr/,$(PNR_RUNS))
 
 pnr/%:
-	@NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) PNR_MEMORY_KB=$(PNR_MEMORY_KB) \
+	@$(call wide_check,pnr $*,$(PNR_LIST)) NUM_CORES=$(PNR_CORES) \
+	  PNR_BUILD=$(PNR_BUILD) PNR_MEMORY_KB=$(PNR_MEMORY_KB) \
 	  PNR_STAGE=$(PNR_STAGE) PNR_DESIGN=$(or $(PNR_DESIGN.$*),$*) PNR_PARAMS="$(PNR_PARAMS.$*)" \
 	  PNR_SHELLS="$(PNR_SHELLS.$*)" syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
 
@@ -574,7 +602,7 @@ GATE_BENCHES.mtf_top := tb_gate tb_gate_case
 GATE_ARGS.tb_gate_case = +vectors=$(GATE_BUILD)/cases/$(GATE_CASE)/$(GATE_EVENTS)/bench
 GATE_BENCHES.mtf_stub_fmt := tb_gate_stub_fmt
 GATE_PARTS.mtf_top := mtf_link_rx mtf_stub_fmt mtf_stub_buf mtf_ht mtf_stub_collect \
-  mtf_rz_filter mtf_kf mtf_track_sel mtf_out mtf_regs
+  mtf_rz_filter mtf_kf mtf_track_sel mtf_z0_hist mtf_out mtf_regs
 GATE_PARTS.mtf_kf := mtf_kf_engine
 GATE_UNITS := mtf_top $(GATE_PARTS.mtf_top) $(GATE_PARTS.mtf_kf)
 GATE_COMMON := rtl/mtf_defs.vh rtl/mtf_ram_1p.v rtl/mtf_ram_1r1w.v $(GATE_LIST) syn/config.mk
@@ -587,9 +615,11 @@ gate_netlist = $(GATE_BUILD)/synth/$(1)/netlist.v
 gate_routed = $(PNR_BUILD)/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/base/6_final.v
 GATE_NETLIST ?= $(or $(wildcard $(gate_routed)),$(call gate_netlist,$(GATE_TOP)))
 
-.PHONY: gate gate-none gate-rtl
-gate: $(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
-gate-rtl: $(or $(addprefix gate-rtl/,$(GATE_BENCHES.$(GATE_TOP))),gate-none)
+# The benches and dv/gate/run.sh are for the default build alone, so WIDE=1
+# stops here.
+.PHONY: gate gate-none gate-rtl gate-wide
+gate: $(if $(WIDE_BUILD),gate-wide,$(or $(addprefix gate/,$(GATE_BENCHES.$(GATE_TOP))),gate-none))
+gate-rtl: $(if $(WIDE_BUILD),gate-wide,$(or $(addprefix gate-rtl/,$(GATE_BENCHES.$(GATE_TOP))),gate-none))
 
 define gate_unit
 $(call gate_netlist,$(1)): $(or $(GATE_FILES.$(1)),$(wildcard rtl/$(1)*.v)) $(GATE_COMMON) \
@@ -623,6 +653,9 @@ gate-rtl/%:
 
 gate-none:
 	@echo "FAIL gate (no bench for $(GATE_TOP) in GATE_BENCHES)"; exit 1
+
+gate-wide:
+	@echo "FAIL gate (no gate-level benches for the wide build)"; exit 1
 
 # FORMAL
 # Each formal/<proof>.sby runs from the repository root into

@@ -54,6 +54,15 @@ its data pins at the slow corner before placement, without wire parasitics.
 Cells and area are counted after the timing step has replaced the synthesis
 buffers with its own repair.
 
+The wide build is synthesized with ``WIDE=1`` (``make synth
+SYNTH_TOP=<unit> WIDE=1``). It reads ``rtl/mtf_top_wide.f``, or
+``rtl/mtf_top_wide_small.f`` with ``SYNTH_SIZE=small``, and builds in
+``build/synth_wide/`` or ``build/synth_wide_small/``, so it never reuses a
+netlist or model of the default build. ``syn/config.mk`` takes the defines
+from the ``+define+`` lines of the list, and a run whose list and switch
+disagree stops before the flow. The first log of every run begins with the
+defines the flow used.
+
 - ``mtf_ht`` and ``mtf_kf`` are joined from part netlists, because a flat run
   of either does not fit in 24 GB. ``mtf_kf`` was timed with its glue and
   engine 0 linked and the other seven engines as port shells, and its totals
@@ -82,7 +91,8 @@ Every unit run also writes a Liberty model of its port timing at both corners
 the top glue with each unit as its model cell (``SYNTH_JOIN=models``), setup
 at the slow corner and hold at both corners, with an ideal clock. Hold is
 checked at the slow corner too, because the SRAM macros need more hold time
-there.
+there. ``mtf_z0_hist`` is one of these units, so the glue is timed against
+its model as well, but no join has been run since it was added.
 
 A unit's model is written after two repairs of its netlist:
 
@@ -206,6 +216,18 @@ its cells. A unit passes when every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner
 (``syn/check_layout.py``). The check reports slew and capacitance
 violations but does not count them.
+
+With ``WIDE=1`` the units are laid out from ``rtl/mtf_top_wide_small.f``
+(eight q/pT columns) in ``build/pnr_wide/``, with the same settings as the
+default build. Synthesis gives the small wide ``mtf_ht`` 18,621 cells and
+2,198 flops, against 12,641 and 1,637 for the default one (``make
+pnr/mtf_ht PNR_STAGE=synth WIDE=1``, and without ``WIDE=1``). No wide
+layout has been run.
+
+``mtf_z0_hist`` keeps its 128 bins at the small size. Synthesis gives it
+109,240 cells and 7,186 flops, and 57,357 of the cells are buffers (``make
+pnr/mtf_z0_hist PNR_STAGE=synth``). That is more than twice the largest
+piece of the units laid out in pieces. Its layout has not been run.
 
 - Antenna diodes are added with a 30 % ratio margin after global routing
   (``syn/antenna.tcl``). Without the margin the router's own antenna repair
@@ -423,3 +445,8 @@ Gate level
 netlist joined from unit netlists, after the synthesis buffers have been
 mapped to plain connections in Yosys. The benches and their results are in
 the gate-level section of ``doc/verification.rst``.
+
+``mtf_z0_hist`` is one of the unit netlists (``GATE_PARTS.mtf_top``). Before
+it was listed there it was synthesized inside the top glue, so the joined
+netlist held it then too. ``make gate`` with ``WIDE=1`` stops, because the
+benches are for the default build.

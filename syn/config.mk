@@ -6,11 +6,17 @@ MTF_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 MTF_FILE_LIST ?= $(MTF_ROOT)/rtl/mtf_top.f
 
 # SOURCES
-# The Verilog files are the rtl/*.v lines of the file list, read by slang
-# with the macro branch of the RAM wrappers.
-export VERILOG_FILES = $(addprefix $(MTF_ROOT)/,$(shell sed -n 's|^\(rtl/[A-Za-z0-9_]*\.v\)$$|\1|p' $(MTF_FILE_LIST)))
+# The Verilog files are the rtl/*.v lines of the file list and of the lists
+# it reads with -f, read by slang with the macro branch of the RAM wrappers
+# and the list's +define+ lines (MTF_WIDE in rtl/mtf_top_wide.f).
+mtf_list_lines = $(shell sed -n -e 's|^\(rtl/[A-Za-z0-9_]*\.v\)$$|\1|p' \
+  -e 's|^-f \(rtl/[A-Za-z0-9_]*\.f\)$$|\1|p' -e 's|^+define+\([A-Za-z0-9_]*\)$$|-D\1|p' $(1))
+mtf_list = $(foreach line,$(call mtf_list_lines,$(1)),$(if $(filter %.f,$(line)),$(call mtf_list,$(MTF_ROOT)/$(line)),$(line)))
+MTF_LIST_ITEMS := $(call mtf_list,$(MTF_FILE_LIST))
+MTF_LIST_DEFINES := $(filter -D%,$(MTF_LIST_ITEMS))
+export VERILOG_FILES = $(addprefix $(MTF_ROOT)/,$(filter %.v,$(MTF_LIST_ITEMS)))
 export VERILOG_INCLUDE_DIRS = $(MTF_ROOT)/rtl
-export VERILOG_DEFINES = -DMTF_IHP_MACRO
+export VERILOG_DEFINES = $(strip -DMTF_IHP_MACRO $(MTF_LIST_DEFINES))
 export SDC_FILE = $(MTF_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
@@ -47,8 +53,14 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
 # PLACE AND ROUTE
 # MTF_SIZE=small builds the formal configuration (MTF_SMALL in mtf_defs.vh).
+# A list that defines MTF_SMALL itself (rtl/mtf_top_wide_small.f) must come
+# with MTF_SIZE=small, because the geometry below is chosen by MTF_SIZE.
 ifeq ($(MTF_SIZE),small)
+ifeq ($(filter -DMTF_SMALL,$(MTF_LIST_DEFINES)),)
 export VERILOG_DEFINES += -DMTF_SMALL
+endif
+else ifneq ($(filter -DMTF_SMALL,$(MTF_LIST_DEFINES)),)
+$(error $(MTF_FILE_LIST) defines MTF_SMALL, so MTF_SIZE must be small)
 endif
 
 # The power ring on TopMetal1 and TopMetal2 needs 20 um between die and core.

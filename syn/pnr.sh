@@ -46,6 +46,7 @@ command -v python3 > /dev/null || fail "python3 missing"
 # PNR_STAGE=<flow target> (synth, floorplan, place, cts) stops after that step.
 # PNR_MEMORY_KB caps the virtual memory of every tool in the run, so that a
 # unit too large for the machine stops with an error instead of swapping.
+# The log begins with the defines that syn/config.mk took from the list.
 if [ -n "${PNR_MEMORY_KB:-}" ]; then
   ulimit -v "$PNR_MEMORY_KB" || fail "cannot cap memory at $PNR_MEMORY_KB kB"
 fi
@@ -53,7 +54,8 @@ mkdir -p "$work"
 start=$(date +%s)
 orfs clean_all > /dev/null 2>&1
 if [ -n "${PNR_STAGE:-}" ]; then
-  orfs "$PNR_STAGE" > "$work/flow.log" 2>&1 || fail "flow up to $PNR_STAGE, see $work/flow.log" \
+  { orfs print-VERILOG_DEFINES && orfs "$PNR_STAGE"; } > "$work/flow.log" 2>&1 ||
+    fail "flow up to $PNR_STAGE, see $work/flow.log" \
     "$(grep -m 5 -E '\[ERROR|ERROR:|^Error|error:' "$work/flow.log")"
   cells=$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$/\1/p' "$reports/synth_stat.txt" | tail -n 1)
   [ -n "$cells" ] || fail "no cell count in $reports/synth_stat.txt"
@@ -70,7 +72,7 @@ print(json.load(open(sys.argv[1]))["floorplan__design__instance__count"])' "$met
   echo "  stopped after $PNR_STAGE, time $(( ($(date +%s) - start) / 60 )) min, logs in $logs"
   exit 0
 fi
-if ! orfs finish > "$work/flow.log" 2>&1; then
+if ! { orfs print-VERILOG_DEFINES && orfs finish; } > "$work/flow.log" 2>&1; then
   stage=$(ls -t "$logs" 2> /dev/null | head -n 1)
   fail "flow stopped in ${stage:-no stage}, see $work/flow.log" \
     "$(grep -m 5 -E '\[ERROR|^Error|error:' "$work/flow.log")"

@@ -41,12 +41,14 @@ done)
 [ -z "$missing" ] || fail "files of $list missing" $missing
 
 # SYNTHESIS
+# The first log of a run begins with the defines that syn/config.mk took
+# from the file list.
 mkdir -p "$work"
 rm -f "$work"/model_*.lib
 [ -n "$parts" ] && [ "$join" = models ] || rm -f "$work/netlist.v"
 orfs clean_synth > /dev/null 2>&1
 if [ -z "$parts" ]; then
-  if ! orfs synth > "$work/synth.log" 2>&1; then
+  if ! { orfs print-VERILOG_DEFINES && orfs synth; } > "$work/synth.log" 2>&1; then
     fail "synthesis, see $work/synth.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/synth.log")"
   fi
 else
@@ -56,7 +58,8 @@ else
   flow_work=$glue
   mkdir -p "$glue"
   orfs clean_synth > /dev/null 2>&1
-  if ! orfs "$root/$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" SYNTH_BLACKBOXES="$parts" \
+  if ! { orfs print-VERILOG_DEFINES &&
+    orfs "$root/$glue/results/ihp-sg13g2/$top/base/1_2_yosys.v" SYNTH_BLACKBOXES="$parts"; } \
     > "$work/glue.log" 2>&1; then
     fail "glue synthesis, see $work/glue.log" "$(grep -m 5 -E 'ERROR|Error|error:' "$work/glue.log")"
   fi
