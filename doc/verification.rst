@@ -86,7 +86,8 @@ its name unless a plusarg names them:
        ``model/case_stim.py counts``
    * - ``+counts2``
      - ``X_post.cnt``
-     - The same counts for the events after a reset in mid-traffic
+     - The same counts for the events after a reset in mid-traffic, or for
+       the second run of ``vtx_weights_runs``
    * - ``+stall_seed``
      - none
      - Seed of the random ``tready`` pattern. A case with random stalls
@@ -793,6 +794,12 @@ run sees. The reset cases need a second file for the events after the reset
   was sent or due by the reset. ``KF_SAT`` must be set when a header
   before the reset flagged it, and may be set when the model saturates a fit
   of the first stimulus.
+
+``vtx_weights_runs`` has a second file for its second run, which follows the
+first with no reset, so the counters and ``STATUS`` carry the first run's
+counts. The bench checks them against the first file once the first run has
+drained, and at the end against the sum of both files, with ``KF_SAT`` set
+when either file sets it.
 
 In the cases built on ``model/toysim.py`` the model's counts are 0, apart
 from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full`` and

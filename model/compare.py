@@ -259,7 +259,7 @@ def report(rows, chi2_ok, chi2_n, muons, found, unmatched, duplicates, n_events)
         fraction = chi2_ok / chi2_n
         tag = verdict(fraction, CHI2_FRACTION, at_most=False)
         failed |= tag == "FAIL"
-        print(f"chi2  within max(5 %, 0.5) in both views: {fraction:.4f} "
+        print(f"chi2  within max(5 %, 0.5) in both views: {chi2_ok}/{chi2_n} = {fraction:.4f} "
               f"(target >= {CHI2_FRACTION}) {tag}")
     else:
         print("FAIL no matched fit to compare")

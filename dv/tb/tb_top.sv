@@ -2037,10 +2037,16 @@ module tb_top;
     stimulus second;
     out_frame first_frames[$];
     out_frame second_frames[$];
+    logic [31:0] status;
+    longint unsigned first_list_full;
+    longint unsigned first_fit_drop;
+    bit first_kf_sat;
     first = new;
     second = new;
     if (!load_phase(stim_path, exp_path, first, first_frames)) return;
     if (!load_phase(post_stim_path, post_exp_path, second, second_frames)) return;
+    exact_loaded = load_counts(counts_path);
+    require(exact_loaded, "come with the model's counts of the first run");
     require(first_frames.size() % 16 == 0 && first_frames.size() != 0,
             "hold a multiple of 16 events in the first run");
     require(first.write_addr.size() == second.write_addr.size()
@@ -2052,6 +2058,9 @@ module tb_top;
     first.schedule(first_slot);
     wait_traffic_end(first, first_slot);
     sb.finish_phase();
+    apply_exact_counts();
+    check_counters();
+    check_status(status);
     check_readback();
 
     // Second run, the slot timer unlocked by CTRL.EN at 0
@@ -2063,6 +2072,19 @@ module tb_top;
     wait_traffic_end(second, first_slot);
     sb.finish_phase();
     if (sb.vertices == 0) error("no vertex in either run");
+
+    // No reset between the runs, so the counters and STATUS hold both
+    first_list_full = exact_list_full;
+    first_fit_drop = exact_fit_drop;
+    first_kf_sat = exact_kf_sat;
+    if (exact_loaded) begin
+      exact_loaded = load_counts(post_counts_path);
+      require(exact_loaded, "come with the model's counts of the second run");
+    end
+    exact_list_full += first_list_full;
+    exact_fit_drop += first_fit_drop;
+    exact_kf_sat |= first_kf_sat;
+    apply_exact_counts();
     end_checks();
   endtask
 
