@@ -568,9 +568,8 @@ top_wide/<case>`` and ``make top_wide_small/<case>``, and are part of
 ``MTF_WIDE=1`` and writes the stimulus, the expected beats and the exact
 counts. Every output beat is compared with the model.
 
-Until the wide bench builds, the RTL meets this model only in the unit
-benches of the wide Hough array and Kalman unit. ``unit/ht_wide``,
-``unit/kf_wide`` and ``unit/kf_wide_small`` pass in this tree, and
+The unit benches of the wide Hough array and Kalman unit (``unit/ht_wide``,
+``unit/kf_wide`` and ``unit/kf_wide_small``) check those units alone, and
 ``dv/unit/ht/gen_vectors.py --wide`` run on this model writes the committed
 ``ht_wide_vectors.txt`` unchanged.
 
@@ -617,13 +616,6 @@ is a track within a column of zero on each side, tracks in columns 31 and
 32, a track in each edge column, and no ``SAT`` in any track or header. The
 bench takes the wide ``MS`` stride, ``ID`` and ``KF_KR`` range from
 ``rtl/mtf_defs.vh``.
-
-No wide bench builds yet, because the top passes 32 bits of each stub beat
-to stub_fmt, which takes 39 in the wide build. Every wide case is therefore
-in ``KNOWN_FAIL`` (README, Known issues). The lint and elaboration targets
-take ``KNOWN_FAIL`` too. The wide Verilator lint is in it for the same
-reason, and the wide slang lint and ``elab-wide`` because the register file
-of this tree has no wide scattering window.
 
 The wide targets are make targets outside CI: ``make accuracy-wide`` (the
 model alone, as ``make accuracy``), ``make fit-accuracy-wide`` (the bench on
