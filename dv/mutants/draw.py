@@ -14,22 +14,29 @@ SEED = "martigny-tf mutants draw 1"
 FIRST_ID = 1
 PER_CLASS = 15  # control lines, and as many datapath lines
 FILES = "rtl/mtf_*.v"
+BUILD = None
 
 # LATER DRAWS
 # "draw.py SEED FIRST_ID PER_CLASS GLOB" draws the rows of units added later
-# from their own files only.
-if len(sys.argv) == 5:
+# from their own files only. "draw.py SEED FIRST_ID PER_CLASS GLOB MACRO"
+# draws only from the lines that the builds defining MACRO compile and the
+# same builds without it do not.
+if len(sys.argv) in (5, 6):
     SEED, FIRST_ID, PER_CLASS, FILES = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
+    BUILD = sys.argv[5] if len(sys.argv) == 6 else None
 
 UNIT = [("mtf_crc16_64", "link_rx"), ("mtf_link_", "link_rx"), ("mtf_ht", "ht"),
         ("mtf_kf", "kf"), ("mtf_rz_", "rz_filter"), ("mtf_stub_collect", "stub_collect"),
         ("mtf_track_sel", "track_sel"), ("mtf_regs", "regs"), ("mtf_stub_fmt", "stub_fmt"),
-        ("mtf_stub_buf", "stub_buf"), ("mtf_out", "out"), ("mtf_z0_hist", "z0_hist")]
+        ("mtf_stub_buf", "stub_buf"), ("mtf_out", "out"), ("mtf_z0_hist", "z0_hist"),
+        ("mtf_defs", "defs")]
 TEST = {"kf": "unit/kf", "ht": "unit/ht", "link_rx": "top/lane_id_mismatch",
         "stub_fmt": "top/geo_banks", "stub_buf": "top/full_rate",
         "stub_collect": "top/multi_muon", "rz_filter": "top/multi_muon",
         "track_sel": "top/equal_qpt_pair", "out": "top/record_fifo_stall", "regs": "top/apb_regs",
         "z0_hist": "unit/z0_hist"}
+WIDE_TEST = {"ht": "unit/ht_wide", "kf": "unit/kf_wide", "regs": "unit/regs_wide",
+             "stub_fmt": "unit/stub_fmt_wide", "defs": "top_wide/single_muon"}
 CONTROL = re.compile(r"state|valid|ready|count|cnt|ptr|pointer|addr|busy|done|start|first|last"
                      r"|full|empty|req|ack|grant|pend|enable|_en$|^en_|^we$|^re$|stall|lock|phase"
                      r"|round|slot|pop|push|release|miss|level|wait|launch|open|close|sel|step"
@@ -172,7 +179,9 @@ def mutations(code, start, end, kind):
 
 # Only logic lines are drawn: assignments, conditions, case selectors and
 # labels, and port connections. Declarations, parameter overrides, loop
-# headers and conditions on constants or in generate blocks are left out.
+# headers and conditions on constants or in generate blocks are left out. A
+# draw limited to a build also takes a localparam with a value, because
+# nearly every line that only such a build compiles is one.
 def regions(code, lhs, continuing):
     """Regions of a code line as (start, end, kind) and the statement's target."""
     body = re.match(r"\s*(end\s+)?(else\s*)?", code).end()
@@ -194,6 +203,9 @@ def regions(code, lhs, continuing):
         return [(port.end(), closing(code, port.end() - 1) - 1, "port")], port.group(1)
     if continuing:
         return [(body, len(code), "continue")], lhs
+    constant = re.match(r"\s*localparam\b[^=]*?(\w+)\s*=(?!=)", code)
+    if constant and BUILD:
+        return [(constant.end(), len(code), "assign")], constant.group(1)
     if SKIP.match(rest) and not re.match(r"wire\b.*[^=!<>]=[^=]", rest):
         return None, lhs
     found = []
@@ -222,6 +234,61 @@ def label_end(code, body):
         if depth == 0 and code[pos] == ":":
             return pos
     return None
+
+
+# BUILD-ONLY LINES
+# A line belongs to the build when a file list that defines the macro keeps
+# it and the same list without the macro drops it, for every file list of
+# rtl/ that defines it (default and small size).
+def kept_lines(text, defined):
+    """Numbers of the lines that the preprocessor keeps with these macros."""
+    kept = set()
+    stack = []  # [taking, taken before] per open `ifdef
+    for number, line in enumerate(text.split("\n"), 1):
+        directive = re.match(r"\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", line)
+        if not directive:
+            if all(taking for taking, _ in stack):
+                kept.add(number)
+            continue
+        word, name = directive.groups()
+        if word in ("ifdef", "ifndef"):
+            taking = (name in defined) == (word == "ifdef")
+            stack.append([taking, taking])
+        elif word == "elsif":
+            stack[-1][0] = not stack[-1][1] and name in defined
+            stack[-1][1] |= stack[-1][0]
+        elif word == "else":
+            stack[-1][0] = not stack[-1][1]
+            stack[-1][1] = True
+        else:
+            stack.pop()
+    if stack:
+        sys.exit("unbalanced `ifdef")
+    return kept
+
+
+def defines(path):
+    """Macros that a file list defines, through the lists it reads with -f."""
+    found = set()
+    with open(path, encoding="utf-8") as listing:
+        for word in listing.read().split():
+            if word.startswith("+define+"):
+                found.update(name.split("=")[0] for name in word.split("+")[2:] if name)
+            elif word.endswith(".f") and word != path:
+                found |= defines(word)
+    return found
+
+
+def build_only(path, macro):
+    with open(path, encoding="utf-8") as source:
+        text = source.read()
+    variants = [names for names in map(defines, sorted(glob.glob("rtl/*.f"))) if macro in names]
+    if not variants:
+        sys.exit(f"no file list of rtl/ defines {macro}")
+    lines = set()
+    for names in variants:
+        lines |= kept_lines(text, names) - kept_lines(text, names - {macro})
+    return lines
 
 
 def candidates(path):
@@ -255,8 +322,10 @@ def main():
     files = [f for f in files if not re.search(r"mtf_(ram_|reset_sync|top\.v)", f)]
     pool = {"control": {}, "data": {}}
     for path in files:
+        only = build_only(path, BUILD) if BUILD else None
         for number, line, found, cls in candidates(path):
-            pool[cls][f"{path}:{number}"] = (line, found)
+            if only is None or number in only:
+                pool[cls][f"{path}:{number}"] = (line, found)
     # Each class takes its first lines in shuf order, at most one from a file,
     # so the rows spread across the units.
     rows = []
@@ -282,7 +351,8 @@ def main():
         unit = unit_of(path.split("/")[-1])
         result = "not run: no run yet"
         writer.writerow([f"M{number:02d}", unit, path, line_number, cls, operator,
-                         f"``{line.strip()}``", f"``{new.strip()}``", TEST[unit], result])
+                         f"``{line.strip()}``", f"``{new.strip()}``",
+                         WIDE_TEST[unit] if BUILD == "MTF_WIDE" else TEST[unit], result])
 
 
 if __name__ == "__main__":
