@@ -738,11 +738,14 @@ vertex: top-build
 # dv/mutants/run.py runs the deliberate test bugs of dv/mutants/table.rst.
 # Each row is first planted alone in its own copy of rtl/ under
 # build/mutants/<id>/ and read by Verilator's front end with the module of its
-# file as top (for a header, each module that includes it). A row that the
+# file as top (for a header, each module that includes it), from the file list
+# of its test's build (rtl/mtf_top_wide.f for a wide bench). A row that the
 # front end refuses does not build. The other rows are planted together in one
 # more copy (build/mutants/shared/), each behind a select that the bench sets
 # with +mutant=<number>, so each bench is built once for all rows. Without the
 # plusarg that copy is the product RTL, and the named tests must pass on it.
+# A row on a localparam cannot sit behind a select, so its bench is built from
+# its own copy instead.
 # Then every row runs its own test, MUTANT_JOBS at a time. A row passes when it
 # is killed, has left the table, or survives with an eqy or sby proof
 # (dv/mutants/<id>.eqy, <id>.sby) or a waiver recorded in the table.
@@ -758,7 +761,8 @@ mutants: mutants-run $(addprefix mutants/eqy/,$(MUTANT_EQY)) $(addprefix mutants
 # The stimulus of the rows' top-level tests is written by make before the
 # run, so that a make of test beside it (.ci/run) finds it written and does
 # not write the same files at the same time.
-MUTANT_CASES := $(sort $(shell sed -n 's|^ *M[0-9][0-9]*,.*,top/\([a-z0-9_]*\),.*|\1|p' dv/mutants/table.rst))
+MUTANT_CASES := $(sort $(shell sed -n 's|^ *M[0-9][0-9]*,.*,top/\([a-z0-9_]*\),.*|\1|p' dv/mutants/table.rst) \
+  $(addprefix wide_,$(shell sed -n 's|^ *M[0-9][0-9]*,.*,top_wide[a-z_]*/\([a-z0-9_]*\),.*|\1|p' dv/mutants/table.rst)))
 mutants-stimulus: $(foreach case,$(MUTANT_CASES),$(CASE_DIR)/$(case)/gen.ok)
 
 mutants-run: mutants-stimulus

@@ -2933,8 +2933,9 @@ Mutants
 -------
 
 The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
-lists 30 one-line faults, half in control logic and half in the datapath,
-each with the test that should catch it. The faults are planted only in
+lists the 30 one-line faults of the first draw and the rows of two later
+draws, half of each draw in control logic and half in the datapath, each
+with the test that should catch it. The faults are planted only in
 copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
 ``make mutants`` (``dv/mutants/run.py``) takes four steps:
 
@@ -2947,9 +2948,9 @@ copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
    placed in the condition of an ``if``, on the right-hand side of a
    continuous assignment, or around a whole procedural statement. Without
    the plusarg the copy behaves as the product RTL.
-3. Each bench that the table names (``top``, ``kf``, ``ht``) is built once
-   from that copy, through ccache, and every test named in the table must
-   pass on it without a select.
+3. Each bench that the table names (``top``, ``kf``, ``ht``, ``z0_hist``
+   and the wide benches) is built once from that copy, through ccache, and
+   every test named in the table must pass on it without a select.
 4. Each row runs its test with its select, ``MUTANT_JOBS`` at a time.
 
 A row is killed when its test fails, an assertion fires or the bench's cycle
@@ -2984,6 +2985,31 @@ killed (M14 by ``relock_traffic``), M01, M03, M30, M24 and M11 are proven
 equivalent (M03 and M24 in the small configuration only, M11 while
 ``S >= V - 3`` holds in every update, below), and M28 is waived with its
 reason in the table.
+
+Rows M35 and M36 are the third draw, on the lines that only the wide build
+compiles. ``draw.py`` takes a line when ``rtl/mtf_top_wide.f`` or
+``rtl/mtf_top_wide_small.f`` keeps it and the same file list without
+``MTF_WIDE`` drops it, which it finds by following the ``ifdef`` nesting of
+each file. Of the 14 such lines that have a fault in the operator list, 13
+are constants, so a draw limited to a build also takes a ``localparam``
+line. Their share of the 30 rows is 0.25, and the draw takes the minimum of
+two rows, one of each class. The command and the rule are given in the
+table.
+
+The front end reads a row with the file list of its test's build, and the
+wide benches are built once from the shared copy like the others. A
+constant cannot sit behind a select, so a row on a ``localparam`` gets its
+own bench, built from its own copy. ``dv/mutants/run.py M35 M36`` gave:
+
+- M36 (``mtf_regs``, the bound check of ``KF_KR`` with ``>=`` for ``>``) is
+  killed by ``unit/regs_wide``, which writes the largest allowed value.
+- M35 (``KF_VR_W`` one bit wider) does not build, because the saturation
+  of ``mtf_kf_prep`` then selects its bits in the wrong order (``SELRANGE``).
+  It has left the table, so this draw keeps no datapath row.
+
+The own-bench path was checked once with a constant row that is not in the
+table (``KF_KR_MAX`` one higher, on ``unit/regs_wide``), which the bench's
+``a_error_kf_kr`` assertion killed.
 
 M03 (``mtf_ht_array``, the page select of every stage resets to page 1
 instead of page 0) survives ``unit/ht``. A stage writes its event marker and

@@ -15,8 +15,6 @@ TABLE = "dv/mutants/table.rst"
 ROOT = "build/mutants"
 SHARED = f"{ROOT}/shared"
 CASE_DIR = "build/tb/cases"
-KF_VECTORS = f"{ROOT}/kf_vectors.txt"
-Z0_HIST_VECTORS = f"{ROOT}/z0_hist_vectors.txt"
 
 # Every bench is built without module inlining and without the DFG pass, so
 # that a change to one module changes only the C++ of that module and ccache
@@ -34,6 +32,65 @@ BENCH = {
                 "dv/unit/z0_hist/z0_hist.f"],
 }
 SELECT = "mutant_id"
+
+# Unit benches whose vectors the run writes once, with the generator's
+# environment. The others read committed vectors.
+GENERATOR = {"kf": "dv/unit/kf/gen_vectors.py", "z0_hist": "dv/unit/z0_hist/gen_vectors.py",
+             "stub_fmt": "dv/unit/stub_fmt/gen_vectors.py"}
+
+
+def base_of(bench):
+    return re.sub(r"(_wide)?(_small)?$", "", bench)
+
+
+def sizes(bench):
+    """Macros of a bench: MTF_WIDE and MTF_SMALL from the end of its name."""
+    return [name for name, word in (("MTF_WIDE", "_wide"), ("MTF_SMALL", "_small"))
+            if word in bench[len(base_of(bench)):]]
+
+
+def bench_args(bench):
+    """Verilator arguments of a bench. A wide or small unit bench is read from
+    its own file list, as make reads it, and a wide top-level bench is the top
+    bench with the wide macros."""
+    if bench in BENCH:
+        return BENCH[bench]
+    if bench.startswith("top_"):
+        return [f"-D{name}" for name in sizes(bench)] + BENCH["top"]
+    top = f"tb_{base_of(bench)}"
+    return [f"-Idv/unit/{bench}", "--top-module", top, "-o", f"V{top}", "-f",
+            f"dv/unit/{bench}/{bench}.f"]
+
+
+def binary_of(bench):
+    args = bench_args(bench)
+    return args[args.index("-o") + 1]
+
+
+def vectors(bench):
+    return f"{ROOT}/{bench}_vectors.txt" if base_of(bench) in GENERATOR else None
+
+
+def rtl_list(test):
+    """File list of the build that a test runs, for the front end."""
+    bench = bench_of(test)
+    return "rtl/mtf_top" + "".join("_" + name[4:].lower() for name in sizes(bench)) + ".f"
+
+
+def constant(row):
+    """A localparam cannot sit behind a select, so such a row gets a bench
+    of its own."""
+    return re.match(r"localparam\b", code(row["old"])) is not None
+
+
+# The bench case of a wide case, as make passes it.
+def wide_bench_case(case):
+    with open("dv/cases.mk", encoding="utf-8") as cases:
+        for line in cases:
+            match = re.match(rf"WIDE_BENCH\.{case}\s*:=\s*(\w+)\s*$", line)
+            if match:
+                return match.group(1)
+    return case
 
 
 # The seed of a case with random tready stalls, as make passes it.
@@ -298,7 +355,7 @@ def front_end(row):
         for name in names:
             module = os.path.splitext(os.path.basename(name))[0]
             rc = subprocess.run(["verilator", "--lint-only", *VERILATE[2:], "--top-module",
-                                 module, "-f", "rtl/mtf_top.f"], cwd=work, stdout=out,
+                                 module, "-f", rtl_list(row["test"])], cwd=work, stdout=out,
                                 stderr=subprocess.STDOUT).returncode
             if rc != 0:
                 break
@@ -313,7 +370,7 @@ def verilate(work, bench):
     log = os.path.join(work, f"build_{bench}.log")
     with open(log, "w", encoding="utf-8") as out:
         rc = subprocess.run(["verilator", *VERILATE, "--skip-identical", "-Mdir", "obj_" + bench,
-                             *BENCH[bench]],
+                             *bench_args(bench)],
                             cwd=work, stdout=out, stderr=subprocess.STDOUT).returncode
     return rc == 0, log
 
@@ -322,9 +379,11 @@ def compile_bench(work, bench, jobs, opt):
     obj = os.path.join(work, "obj_" + bench)
     log = os.path.join(work, f"build_{bench}.log")
     with open(log, "a", encoding="utf-8") as out:
-        make = ["make", "-C", obj, "-f", f"Vtb_{bench}.mk", f"-j{jobs}", f"OPT_FAST={opt}",
-                "OPT_SLOW=-O0", f"Vtb_{bench}"]
-        if bench == "top":
+        args = bench_args(bench)
+        prefix = "V" + args[args.index("--top-module") + 1]
+        make = ["make", "-C", obj, "-f", f"{prefix}.mk", f"-j{jobs}", f"OPT_FAST={opt}",
+                "OPT_SLOW=-O0", binary_of(bench)]
+        if bench == "top" or bench.startswith("top_"):
             make.append(f"--file={os.path.abspath('dv/tb/tb_top.mk')}")
         cache = {"OBJCACHE": "ccache"} if shutil.which("ccache") else {}
         rc = subprocess.run(make, stdout=out, stderr=subprocess.STDOUT,
@@ -332,17 +391,23 @@ def compile_bench(work, bench, jobs, opt):
     return rc == 0, log
 
 
-def command(bench, test, row):
-    binary = os.path.join(SHARED, "obj_" + bench, "Vtb_" + bench)
-    select = [f"+mutant={number(row)}"] if row else []
+def command(bench, test, row, work=SHARED):
+    """A row of the shared copy is chosen by its select, and a row with a
+    bench of its own runs that bench as it is."""
+    binary = os.path.join(work, "obj_" + bench, binary_of(bench))
+    select = [f"+mutant={number(row)}"] if row and work == SHARED else []
     name = row["id"] if row else "base"
-    if bench == "kf":
-        return [binary, *SIM_ARGS, *select, f"+vectors={KF_VECTORS}"]
-    if bench == "z0_hist":
-        return [binary, *SIM_ARGS, *select, f"+vectors={Z0_HIST_VECTORS}"]
-    if bench == "ht":
-        return [binary, *SIM_ARGS, *select]
+    if not test.startswith("top"):
+        path = vectors(bench)
+        return [binary, *SIM_ARGS, *select, *([f"+vectors={path}"] if path else [])]
     case = test.split("/")[1]
+    if bench.startswith("top_wide"):
+        return [binary, *SIM_ARGS, *select, f"+case={wide_bench_case(case)}",
+                f"+stim={CASE_DIR}/wide_{case}/stim.hex",
+                f"+out={ROOT}/runs/{name}_{bench}_{case}_tracks.out"]
+    if bench != "top":
+        return [binary, *SIM_ARGS, *select, f"+case={case}", f"+stim={CASE_DIR}/{case}/stim.hex",
+                f"+out={ROOT}/runs/{name}_{bench}_{case}_tracks.out"]
     return [binary, *SIM_ARGS, *select, f"+case={case}", f"+stim={CASE_DIR}/{case}/stim.hex",
             f"+out={ROOT}/runs/{name}_{case}_tracks.out", *stall_seed(case)]
 
@@ -364,13 +429,13 @@ def verdict(log_path, rc, timed_out):
     return False, "passed"
 
 
-def run_test(test, row, limit):
+def run_test(test, row, limit, work=SHARED):
     name = row["id"] if row else "base"
     log = os.path.join(ROOT, "runs", f"{name}_{test.replace('/', '_')}.log")
     start = time.time()
     with open(log, "w", encoding="utf-8") as out:
         try:
-            rc = subprocess.run(command(bench_of(test), test, row), stdout=out,
+            rc = subprocess.run(command(bench_of(test), test, row, work), stdout=out,
                                 stderr=subprocess.STDOUT, timeout=limit).returncode
             timed_out = False
         except subprocess.TimeoutExpired:
@@ -380,11 +445,12 @@ def run_test(test, row, limit):
 
 
 def bench_of(test):
-    return "top" if test.startswith("top/") else test.split("/")[1]
+    return test.split("/")[0] if test.startswith("top") else test.split("/")[1]
 
 
-def mutant(row, args):
-    failed, reason, log, seconds = run_test(row["test"], row, args.timeout)
+def mutant(row, args, own=None):
+    failed, reason, log, seconds = run_test(row["test"], row, args.timeout,
+                                            (own or {}).get(row["id"], SHARED))
     if failed is None:
         return "undecided", f"{reason} (see {log})", seconds
     if failed:
@@ -399,31 +465,52 @@ def step(text, start):
 
 
 def inputs(tests, jobs):
-    """Stimulus of every named case and the kf vectors, or the reason they
+    """Stimulus of every named case and the unit vectors, or the reason they
     failed."""
-    cases = sorted({test.split("/")[1] for test in tests if test.startswith("top/")})
-    targets = [f"{CASE_DIR}/{case}/gen.ok" for case in cases]
+    cases = sorted({test.split("/")[1] for test in tests
+                    if test.startswith("top") and not test.startswith("top_wide")})
+    wide = sorted({test.split("/")[1] for test in tests if test.startswith("top_wide")})
+    targets = [f"{CASE_DIR}/{case}/gen.ok" for case in cases] + \
+        [f"{CASE_DIR}/wide_{case}/gen.ok" for case in wide]
     if targets and subprocess.run(["make", f"-j{jobs}", *targets]).returncode != 0:
         return "stimulus generation"
-    if any(bench_of(test) == "kf" for test in tests) and not os.path.exists(KF_VECTORS):
-        if subprocess.run([sys.executable, "dv/unit/kf/gen_vectors.py", "--out",
-                           KF_VECTORS]).returncode != 0:
-            return "kf vectors"
     # Written once here, because the bench would write its default file from
     # every run at once.
-    if any(bench_of(test) == "z0_hist" for test in tests) and not os.path.exists(Z0_HIST_VECTORS):
-        if subprocess.run([sys.executable, "dv/unit/z0_hist/gen_vectors.py", "--out",
-                           Z0_HIST_VECTORS]).returncode != 0:
-            return "z0_hist vectors"
+    for bench in sorted({bench_of(test) for test in tests}):
+        path = vectors(bench)
+        if path and not os.path.exists(path):
+            environment = dict(os.environ, **{name: "1" for name in sizes(bench)})
+            if subprocess.run([sys.executable, GENERATOR[base_of(bench)], "--out", path],
+                              env=environment).returncode != 0:
+                return f"{bench} vectors"
     return None
 
 
-def prepare(rows, tests, args):
+def build_own(row, benches, args):
+    """The benches of a constant row from its own copy, planted by the front
+    end. Returns None, or the reason and whether the row has left because
+    Verilator refuses the mutant."""
+    work = os.path.join(ROOT, row["id"])
+    for bench in benches:
+        made, log = verilate(work, bench)
+        if not made:
+            with open(log, encoding="utf-8", errors="replace") as text:
+                first = re.search(r"^%(Error|Warning)-?(\w*)", text.read(), re.M)
+            return f"does not build ({first.group(2) or first.group(1) if first else bench})", True
+        made, log = compile_bench(work, bench, args.build_jobs, args.opt)
+        if not made:
+            return f"own {bench} bench does not compile, see {log}", False
+    return None
+
+
+def prepare(rows, tests, args, own_benches=None):
     """Every row of the table in its own copy through Verilator's front end,
     the shared copy with every row that builds, the benches of the tests, and
     the tests on that copy without a select, which must pass so that a kill
-    means something. The stimulus and vectors are written meanwhile. Returns
-    the rows that left and those that could not be planted."""
+    means something. The stimulus and vectors are written meanwhile. A
+    constant row stays out of the shared copy, and the benches named for it
+    in own_benches are built from its own copy. Returns the rows that left,
+    those that could not be planted and the copies of the constant rows."""
     start = time.time()
     os.makedirs(os.path.join(ROOT, "runs"), exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(1) as side:
@@ -433,7 +520,8 @@ def prepare(rows, tests, args):
                     if reason}
         start = step(f"front end of {len(rows)} rows, {len(left)} refused", start)
 
-        work, refused = plant_shared([row for row in rows if row["id"] not in left])
+        work, refused = plant_shared([row for row in rows
+                                      if row["id"] not in left and not constant(row)])
         for name, reason in refused.items():
             print(f"FAIL mutants/{name} (cannot be planted behind its select: {reason})",
                   flush=True)
@@ -447,6 +535,21 @@ def prepare(rows, tests, args):
                 sys.exit(f"FAIL mutants (shared {bench} bench does not build, see "
                          f"{made[bench][1]})")
         start = step(f"shared build of {', '.join(benches)}", start)
+
+        own = {}
+        built = [row for row in rows
+                 if row["id"] not in left and (own_benches or {}).get(row["id"])]
+        for row in built:
+            failed = build_own(row, own_benches[row["id"]], args)
+            if failed and failed[1]:
+                left[row["id"]] = failed[0]
+            elif failed:
+                refused[row["id"]] = failed[0]
+                print(f"FAIL mutants/{row['id']} ({failed[0]})", flush=True)
+            else:
+                own[row["id"]] = os.path.join(ROOT, row["id"])
+        if built:
+            start = step(f"own builds of {len(built)} constant rows", start)
         failed = written.result()
         if failed:
             sys.exit(f"FAIL mutants ({failed})")
@@ -459,7 +562,7 @@ def prepare(rows, tests, args):
                 sys.exit(f"FAIL mutants ({test} fails without a mutant: {reason}, see {log})")
             print(f"unchanged {test} passes ({seconds:.0f} s)", flush=True)
     step("unchanged tests", start)
-    return left, refused
+    return left, refused, own
 
 
 # RESULT
@@ -480,12 +583,14 @@ def try_tests(table, rows, args):
     bench = bench_of(args.tries[0])
     if any(bench_of(test) != bench for test in args.tries):
         sys.exit("FAIL mutants (--try takes tests of one bench)")
-    left, refused = prepare(table, set(args.tries), args)
+    own_benches = {row["id"]: [bench] for row in rows if constant(row)}
+    left, refused, own = prepare(table, set(args.tries), args, own_benches)
     live = [row for row in rows if row["id"] not in left and row["id"] not in refused]
     jobs = [(row, test) for row in live for test in args.tries]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for (row, test), (failed, reason, log, seconds) in zip(jobs, pool.map(
-                lambda job: run_test(job[1], job[0], args.timeout), jobs)):
+                lambda job: run_test(job[1], job[0], args.timeout,
+                                     own.get(job[0]["id"], SHARED)), jobs)):
             outcome = {True: "killed", False: "survived", None: "undecided"}[failed]
             print(f"{row['id']} {test}: {outcome} ({reason}, {seconds:.0f} s)", flush=True)
 
@@ -551,7 +656,8 @@ def main():
         try_tests(table, rows, args)
         return
     start = time.time()
-    left, refused = prepare(table, {row["test"] for row in rows}, args)
+    own_benches = {row["id"]: [bench_of(row["test"])] for row in rows if constant(row)}
+    left, refused, own = prepare(table, {row["test"] for row in rows}, args, own_benches)
     live = [row for row in rows if row["id"] not in left and row["id"] not in refused]
 
     failures = 0
@@ -560,7 +666,7 @@ def main():
             concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         writer = csv.writer(results, lineterminator="\n")
         writer.writerow(["id", "test", "line", "outcome", "detail", "seconds"])
-        runs = [pool.submit(lambda row: (row, *mutant(row, args)), row) for row in live]
+        runs = [pool.submit(lambda row: (row, *mutant(row, args, own)), row) for row in live]
         done = [(row, "left", left[row["id"]], 0.0) for row in rows if row["id"] in left]
         finished = (run.result() for run in concurrent.futures.as_completed(runs))
         for row, outcome, detail, seconds in itertools.chain(done, finished):
