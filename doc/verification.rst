@@ -2999,7 +2999,9 @@ table.
 The front end reads a row with the file list of its test's build, and the
 wide benches are built once from the shared copy like the others. A
 constant cannot sit behind a select, so a row on a ``localparam`` gets its
-own bench, built from its own copy. ``dv/mutants/run.py M35 M36`` gave:
+own bench, built from its own copy. ``make mutants-run MUTANTS="M35 M36"
+MUTANT_JOBS=2`` passes both rows in 64 s once the benches are built (60 s of
+it the front end of all 36 rows). The rows gave:
 
 - M36 (``mtf_regs``, the bound check of ``KF_KR`` with ``>=`` for ``>``) is
   killed by ``unit/regs_wide``, which writes the largest allowed value.
