@@ -2,6 +2,8 @@
 import csv
 import glob
 import hashlib
+import json
+import os
 import re
 import subprocess
 import sys
@@ -15,15 +17,28 @@ FIRST_ID = 1
 PER_CLASS = 15  # control lines, and as many datapath lines
 FILES = "rtl/mtf_*.v"
 BUILD = None
+ELABORATED = False
+TABLE = "dv/mutants/table.rst"
 
 # LATER DRAWS
 # "draw.py SEED FIRST_ID PER_CLASS GLOB" draws the rows of units added later
 # from their own files only. "draw.py SEED FIRST_ID PER_CLASS GLOB MACRO"
 # draws only from the lines that the builds defining MACRO compile and the
-# same builds without it do not.
-if len(sys.argv) in (5, 6):
-    SEED, FIRST_ID, PER_CLASS, FILES = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
-    BUILD = sys.argv[5] if len(sys.argv) == 6 else None
+# same builds without it do not. With --elaborated first, the draw also takes
+# the lines that slang elaborates only in the builds defining MACRO, such as
+# generate branches chosen by its parameters, and leaves out every line that
+# an earlier row of the table holds.
+ARGS = sys.argv[1:]
+if ARGS[:1] == ["--elaborated"]:
+    ELABORATED = True
+    ARGS = ARGS[1:]
+if len(ARGS) in (4, 5):
+    SEED, FIRST_ID, PER_CLASS, FILES = ARGS[0], int(ARGS[1]), int(ARGS[2]), ARGS[3]
+    BUILD = ARGS[4] if len(ARGS) == 5 else None
+elif ARGS or ELABORATED:
+    sys.exit("usage: draw.py [[--elaborated] SEED FIRST_ID PER_CLASS GLOB [MACRO]]")
+if ELABORATED and not BUILD:
+    sys.exit("--elaborated needs a MACRO")
 
 UNIT = [("mtf_crc16_64", "link_rx"), ("mtf_link_", "link_rx"), ("mtf_ht", "ht"),
         ("mtf_kf", "kf"), ("mtf_rz_", "rz_filter"), ("mtf_stub_collect", "stub_collect"),
@@ -291,6 +306,100 @@ def build_only(path, macro):
     return lines
 
 
+# ELABORATED LINES
+# slang elaborates each file list with its top, and its AST in JSON gives the
+# source range of every elaborated symbol, statement and expression. A cached
+# instance body is written once and then named by address, which is enough
+# for a set of lines. A generate branch that is not taken is left out of the
+# AST, and one marked uninstantiated is dropped here.
+def elaborated(listing):
+    """(file, line) pairs that slang elaborates for a file list."""
+    with open(listing, encoding="utf-8") as text:
+        top = re.search(r"^//\s*top:\s*(\w+)\s*$", text.read(), re.M)
+    if not top:
+        sys.exit(f"{listing} names no top")
+    with tempfile.TemporaryDirectory() as work:
+        dump = os.path.join(work, "ast.json")
+        run = subprocess.run(["slang", "-q", "-f", listing, "--top", top.group(1),
+                              "--ast-json", dump, "--ast-json-source-info"],
+                             capture_output=True, text=True)
+        if run.returncode != 0 or not os.path.exists(dump):
+            sys.exit(f"slang does not elaborate {listing}:\n{run.stdout}{run.stderr}")
+        with open(dump, encoding="utf-8") as source:
+            return json.load(source, object_hook=node_lines)
+
+
+class Lines(set):
+    pass
+
+
+def node_lines(node):
+    """The lines of one JSON node and of the nodes below it, merged into the
+    largest set below so that each line is copied few times."""
+    if node.get("isUninstantiated") is True:
+        return Lines()
+    below = []
+    for value in node.values():
+        if isinstance(value, Lines):
+            below.append(value)
+        elif isinstance(value, list):
+            below += [item for item in value if isinstance(item, Lines)]
+    lines = max(below, key=len) if below else Lines()
+    for other in below:
+        if other is not lines:
+            lines |= other
+    if "source_line" in node:
+        lines.add((node["source_file"], node["source_line"]))
+    if "source_line_start" in node and node["source_file_start"] == node["source_file_end"]:
+        lines.update((node["source_file_start"], number)
+                     for number in range(node["source_line_start"], node["source_line_end"] + 1))
+    return lines
+
+
+def top_lists(macro):
+    """Pairs of file lists of rtl/ that define the macro and the list with the
+    same top and the same macros but that one."""
+    lists = {}
+    for path in sorted(glob.glob("rtl/*.f")):
+        with open(path, encoding="utf-8") as text:
+            top = re.search(r"^//\s*top:\s*(.*?)\s*$", text.read(), re.M)
+        lists[path] = (top.group(1) if top else "", frozenset(defines(path)))
+    pairs = []
+    for path, (top, names) in lists.items():
+        if macro in names:
+            base = [other for other, key in lists.items() if key == (top, names - {macro})]
+            if not base:
+                sys.exit(f"no file list of rtl/ is {path} without {macro}")
+            pairs.append((path, base[0]))
+    if not pairs:
+        sys.exit(f"no file list of rtl/ defines {macro}")
+    return pairs
+
+
+def elaborated_only(macro):
+    """(file, line) pairs that a build with the macro elaborates and the same
+    build without it does not."""
+    found = set()
+    for listing, base in top_lists(macro):
+        lines = elaborated(listing) - elaborated(base)
+        print(f"{listing}: {len(lines)} lines that {base} does not elaborate", file=sys.stderr)
+        found |= lines
+    return found
+
+
+def earlier_rows():
+    """(file, old text without blanks) of every row of the table before
+    FIRST_ID."""
+    held = set()
+    with open(TABLE, encoding="utf-8") as table:
+        for line in table:
+            match = re.match(r"\s*M(\d+),", line)
+            if match and int(match.group(1)) < FIRST_ID:
+                row = next(csv.reader([line.strip()]))
+                held.add((row[2], re.sub(r"\s", "", row[6].strip("`"))))
+    return held
+
+
 def candidates(path):
     with open(path, encoding="utf-8") as source:
         text = source.read()
@@ -321,10 +430,14 @@ def main():
     files = sorted(glob.glob(FILES))
     files = [f for f in files if not re.search(r"mtf_(ram_|reset_sync|top\.v)", f)]
     pool = {"control": {}, "data": {}}
+    elaborated_lines = elaborated_only(BUILD) if ELABORATED else set()
+    held = earlier_rows() if ELABORATED else set()
     for path in files:
         only = build_only(path, BUILD) if BUILD else None
         for number, line, found, cls in candidates(path):
-            if only is None or number in only:
+            if (path, re.sub(r"\s", "", line)) in held:
+                continue
+            if only is None or number in only or (path, number) in elaborated_lines:
                 pool[cls][f"{path}:{number}"] = (line, found)
     # Each class takes its first lines in shuf order, at most one from a file,
     # so the rows spread across the units.
