@@ -2933,7 +2933,7 @@ Mutants
 -------
 
 The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
-lists the 30 one-line faults of the first draw and the rows of two later
+lists the 30 one-line faults of the first draw and the rows of three later
 draws, half of each draw in control logic and half in the datapath, each
 with the test that should catch it. The faults are planted only in
 copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
@@ -3012,6 +3012,38 @@ it the front end of all 36 rows). The rows gave:
 The own-bench path was checked once with a constant row that is not in the
 table (``KF_KR_MAX`` one higher, on ``unit/regs_wide``), which the bench's
 ``a_error_kf_kr`` assertion killed.
+
+The preprocessor shows only a small part of the wide build. Most of its own
+logic sits in generate branches chosen by its parameters, such as the second
+column pair of a wave stage in ``mtf_ht_array``, the ``KF_KR`` limit of
+``mtf_kf`` and the wide sum of ``mtf_kf_prep``. Rows M37 and M38 are the
+fourth draw, made with ``draw.py --elaborated``. The script has slang
+elaborate each wide file list and the same list without ``MTF_WIDE``
+(``rtl/mtf_top.f`` and ``rtl/mtf_top_small.f``), reads the source lines of
+every elaborated symbol, statement and expression from the AST in JSON, and
+adds the lines that only the wide list elaborates to those of the third
+draw. Lines that an earlier row holds are left out. Of the 20 lines in the
+pool, 8 are in generate branches, and the share of the 22 wide lines is 0.40
+rows, so the draw again takes one row of each class. The other lines of
+those branches hold only declarations, selects and reductions, which the
+operator list does not change. Without the option the script behaves as
+before, and the first three draws run again give the same output as the
+script before the change.
+
+``make mutants-run MUTANTS="M37 M38" MUTANT_JOBS=2`` passes both rows in
+51 s once the benches are built (143 s with the shared build of
+``ht_wide`` and ``kf_wide``). The rows gave:
+
+- M37 (``mtf_ht_array``, the lower edge of the second column pair with
+  ``+ inc`` for ``- inc``) is killed by ``unit/ht_wide``, first in event 6
+  (``edge_steep_increment``), where a cell counts 20 for an expected 1.
+- M38 (``mtf_kf_prep``, the top bit of the wide scattering sum set, which
+  nearly always saturates the r-phi variance) is killed by
+  ``unit/kf_wide``.
+
+M38 counts as control only because the class rule matches ``full`` in its
+target ``full_phi``. Its line is datapath, so this draw has no row in the
+control logic of the wide build.
 
 M03 (``mtf_ht_array``, the page select of every stage resets to page 1
 instead of page 0) survives ``unit/ht``. A stage writes its event marker and
