@@ -2985,64 +2985,32 @@ equivalent (M03 and M24 in the small configuration only, M11 while
 ``S >= V - 3`` holds in every update, below), and M28 is waived with its
 reason in the table.
 
-Rows M35 and M36 are the third draw, on the lines that only the wide build
-compiles. ``draw.py`` takes a line when ``rtl/mtf_top_wide.f`` or
-``rtl/mtf_top_wide_small.f`` keeps it and the same file list without
-``MTF_WIDE`` drops it, which it finds by following the ``ifdef`` nesting of
-each file. Of the 14 such lines that have a fault in the operator list, 13
-are constants, so a draw limited to a build also takes a ``localparam``
-line. Their share of the 30 rows is 0.25, and the draw takes the minimum of
-two rows, one of each class. The command and the rule are given in the
-table.
+Rows M35 to M38 are drawn on the lines that only the wide build has.
+``draw.py`` with a macro as its fifth argument takes the lines that a wide
+file list keeps and the same list without ``MTF_WIDE`` drops (third draw,
+M35 and M36), and with ``--elaborated`` also the lines that slang elaborates
+only for the wide lists, which holds the generate branches chosen by the
+wide parameters (fourth draw, M37 and M38). The pools held 14 and 20 lines,
+a share of under half a row each, so each draw took the minimum of one row
+per class. The command and rule of each draw are in the table. A row on a
+``localparam`` cannot sit behind a select, so it gets its own bench, built
+from its own copy. The rows gave (``make mutants-run MUTANTS="M35 M36 M37
+M38"``):
 
-The front end reads a row with the file list of its test's build, and the
-wide benches are built once from the shared copy like the others. A
-constant cannot sit behind a select, so a row on a ``localparam`` gets its
-own bench, built from its own copy. ``make mutants-run MUTANTS="M35 M36"
-MUTANT_JOBS=2`` passes both rows in 64 s once the benches are built (60 s of
-it the front end of all 36 rows). The rows gave:
+- M35 (``KF_VR_W`` one bit wider) does not build (``SELRANGE`` in
+  ``mtf_kf_prep``) and has left the table.
+- M36 (the ``KF_KR`` bound check of ``mtf_regs`` with ``>=``) is killed by
+  ``unit/regs_wide``.
+- M37 (the lower edge of the second column pair of ``mtf_ht_array`` with
+  ``+ inc``) is killed by ``unit/ht_wide``.
+- M38 (the top bit of the wide scattering sum of ``mtf_kf_prep`` set) is
+  killed by ``unit/kf_wide``.
 
-- M36 (``mtf_regs``, the bound check of ``KF_KR`` with ``>=`` for ``>``) is
-  killed by ``unit/regs_wide``, which writes the largest allowed value.
-- M35 (``KF_VR_W`` one bit wider) does not build, because the saturation
-  of ``mtf_kf_prep`` then selects its bits in the wrong order (``SELRANGE``).
-  It has left the table, so this draw keeps no datapath row.
-
-The own-bench path was checked once with a constant row that is not in the
-table (``KF_KR_MAX`` one higher, on ``unit/regs_wide``), which the bench's
-``a_error_kf_kr`` assertion killed.
-
-The preprocessor shows only a small part of the wide build. Most of its own
-logic sits in generate branches chosen by its parameters, such as the second
-column pair of a wave stage in ``mtf_ht_array``, the ``KF_KR`` limit of
-``mtf_kf`` and the wide sum of ``mtf_kf_prep``. Rows M37 and M38 are the
-fourth draw, made with ``draw.py --elaborated``. The script has slang
-elaborate each wide file list and the same list without ``MTF_WIDE``
-(``rtl/mtf_top.f`` and ``rtl/mtf_top_small.f``), reads the source lines of
-every elaborated symbol, statement and expression from the AST in JSON, and
-adds the lines that only the wide list elaborates to those of the third
-draw. Lines that an earlier row holds are left out. Of the 20 lines in the
-pool, 8 are in generate branches, and the share of the 22 wide lines is 0.40
-rows, so the draw again takes one row of each class. The other lines of
-those branches hold only declarations, selects and reductions, which the
-operator list does not change. Without the option the script behaves as
-before, and the first three draws run again give the same output as the
-script before the change.
-
-``make mutants-run MUTANTS="M37 M38" MUTANT_JOBS=2`` passes both rows in
-51 s once the benches are built (143 s with the shared build of
-``ht_wide`` and ``kf_wide``). The rows gave:
-
-- M37 (``mtf_ht_array``, the lower edge of the second column pair with
-  ``+ inc`` for ``- inc``) is killed by ``unit/ht_wide``, first in event 6
-  (``edge_steep_increment``), where a cell counts 20 for an expected 1.
-- M38 (``mtf_kf_prep``, the top bit of the wide scattering sum set, which
-  nearly always saturates the r-phi variance) is killed by
-  ``unit/kf_wide``.
-
-M38 counts as control only because the class rule matches ``full`` in its
-target ``full_phi``. Its line is datapath, so this draw has no row in the
-control logic of the wide build.
+M38 counts as control only because the class rule matches ``full`` in
+``full_phi``. Its line is datapath, so no row lies in the control logic of
+the wide build, whose one such line is the ``KF_KR`` clamp of ``mtf_kf``.
+Most other wide-only lines hold declarations, selects and reductions, which
+the operator list does not change.
 
 M03 (``mtf_ht_array``, the page select of every stage resets to page 1
 instead of page 0) survives ``unit/ht``. A stage writes its event marker and
