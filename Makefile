@@ -313,7 +313,8 @@ $(foreach case,$(WIDE_SMALL_CASES),$(eval top_wide_small/$(case): $(CASE_DIR)/wi
 
 # COVERAGE
 # Line, branch and cover-point coverage of every bench run by "make test":
-# each unit bench and top-level case writes $(COV_DIR)/<check>.dat. The target
+# each unit bench and top-level case writes $(COV_DIR)/<check>.dat, also the
+# cases of the two wide builds, so the lines of MTF_WIDE count. The target
 # first reruns every check whose data file is missing or older than its bench
 # or stimulus, then merges the files with verilator_coverage.
 # dv/coverage.py prints the table per design file and every cover point of
@@ -326,9 +327,10 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
 # Known issues: cover points that no test reaches yet, listed in README.md.
 COV_KNOWN_ZERO :=
-COV_CHECKS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_CASES))
+COV_CHECKS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_CASES)) $(WIDE_CHECKS)
 cov_inputs = $(if $(filter unit/%,$(1)),build/unit/$(notdir $(1))/obj/Vtb_$(notdir $(1)), \
-  build/top/build.ok $(CASE_DIR)/$(notdir $(1))/gen.ok)
+  $(if $(filter top/%,$(1)),build/top/build.ok $(CASE_DIR)/$(notdir $(1))/gen.ok, \
+  build/$(patsubst %/,%,$(dir $(1)))/build.ok $(CASE_DIR)/wide_$(notdir $(1))/gen.ok))
 cov_stale = ! [ -f $(COV_DIR)/$(1).dat ] $(foreach input,$(call cov_inputs,$(1)),|| [ $(input) -nt $(COV_DIR)/$(1).dat ])
 
 # COV_RERUN=0 (.ci/run, after "make test") reports the data as it is.

@@ -605,7 +605,14 @@ benches of the wide Hough array and Kalman unit. ``unit/ht_wide``,
      - 1,000 events of 384 stubs in consecutive slots
    * - ``fit_full_load``
      - ``fit_full_load``
-     - 1,000 events of 48 six-layer fit jobs
+     - 1,000 events of 48 six-layer fit jobs from ``model/wide_stim.py
+       full-load``. They alternate between 24 candidates spread over every
+       group of eight columns and 24 candidates in the edge columns, from
+       muons of both charges at 1.504 to 1.511 GeV/c. The sort sends the 24
+       tracks of highest pT, so only the second kind sends tracks from the
+       edge columns. Those events also overflow the candidate cap with
+       five-layer cells beside the edge tracks, which rank below the
+       six-layer ones.
    * - ``small_full_load`` (small wide)
      - ``small_full_load``
      - 200 events with both lanes full
@@ -1467,7 +1474,12 @@ Coverage
 
 Every bench is built with Verilator's line, branch and user coverage, so
 each unit bench and top-level case of ``make test`` leaves a coverage data
-file in ``build/cov/``. ``make coverage`` merges them with
+file in ``build/cov/``. The cases of the two wide benches
+(``top_wide/<case>`` and ``top_wide_small/<case>``) are merged with the
+others, so the lines that only ``MTF_WIDE`` compiles are counted from the
+top-level runs as well as from the wide unit benches. The small cases of
+the default build (``top_small/<case>``) are not merged. ``make coverage``
+merges the files with
 ``verilator_coverage`` and ``dv/coverage.py`` reads the merged file. It runs
 a check again first when its data file is missing or older than its bench or
 stimulus (``COV_RERUN=0`` turns that off, as in ``.ci/run``).
@@ -1770,7 +1782,9 @@ checkers, ``mtf_cover_chk`` on ``mtf_top`` and ``mtf_link_cover_chk`` on
 every ``mtf_link_lane``. The counts are those of the merged data, summed
 over the twelve lanes for the lane points. ``c_saturation`` is the cover
 point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``.
-Every point must be hit.
+Every point must be hit. The q/pT points count columns in the build's
+``QPT`` LSB, which is 1/2048 column by default and 1/1024 column in the wide
+build.
 
 .. list-table::
    :header-rows: 1

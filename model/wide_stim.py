@@ -6,6 +6,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import case_stim  # noqa: E402
 import mtf_config  # noqa: E402
 import mtf_formats as fmt  # noqa: E402
 import mtf_front  # noqa: E402
@@ -75,6 +76,106 @@ def case_cap(events, seed):
     return stim, f"kept cells per half at least {low[0]} (q/pT < 0) and {low[1]} (q/pT > 0)"
 
 
+# FULL FIT LOAD OVER THE WHOLE ARRAY
+# Events of the two patterns alternate. The first spreads its tracks over every
+# column and the second puts them all in the edge columns, because the sort
+# sends the 24 tracks of highest pT of the 48 that pass, which are those of
+# the centre columns in the first.
+LOAD_TRACKS = 30
+LOAD_TRIES = 100
+EDGE_QPT = (0.662, 0.665)   # |q/pT| that gives candidates in the edge columns
+EDGE_TRACKS = 24
+GROUP = 8                   # columns per group of the spread pattern
+
+
+def spread_phi0(rng, qpts, places):
+    """Tracks at the given places of an even spread over phi0, in the order of qpts."""
+    span = 1.8 * toysim.OWNED_HALF
+    tracks = []
+    for qpt, place in zip(qpts, places):
+        phi0 = -0.9 * toysim.OWNED_HALF + (place + rng.uniform(0.3, 0.7)) * span / len(qpts)
+        tracks.append({"qpt": qpt, "phi0": phi0, "cot": rng.uniform(-0.15, 0.15),
+                       "z0": rng.uniform(-40.0, 40.0)})
+    return tracks
+
+
+def column_tracks(rng):
+    """Tracks in distinct columns, first one in each group of GROUP columns, then the others
+    at random."""
+    columns = [group * GROUP + int(rng.integers(GROUP))
+               for group in rng.permutation(fmt.N_COL // GROUP)]
+    columns += [int(column) for column in rng.permutation(fmt.N_COL) if column not in columns]
+    columns = columns[:LOAD_TRACKS]
+    qpts = [(column - fmt.N_COL // 2 + rng.uniform(0.05, 0.95)) * toysim.COL_WIDTH
+            for column in columns]
+    return spread_phi0(rng, qpts, rng.permutation(LOAD_TRACKS))
+
+
+def edge_tracks(rng):
+    """Tracks at pT of 1.504 to 1.511 GeV/c, whose charge alternates along phi0, so that
+    two tracks of one edge column are two places apart."""
+    places = rng.permutation(EDGE_TRACKS)
+    qpts = [(-1) ** int(place) * rng.uniform(*EDGE_QPT) for place in places]
+    return spread_phi0(rng, qpts, places)
+
+
+def load_patterns(rng):
+    """Events of N_CAND candidates with two six-layer combinations each, one of each kind
+    of tracks. A five-layer candidate beside an edge track is pushed out by the six-layer
+    ones that follow, so tracks are added until every job has six layers."""
+    builder = case_stim.Builder()
+    patterns = []
+    kept = []
+    for draw in (column_tracks, edge_tracks):
+        for _ in range(LOAD_TRIES):
+            lists = []
+            jobs = []
+            six = False
+            for index, track in enumerate(draw(rng)):
+                base = case_stim.track_stubs(**track, parity=index % 2)
+                lists += [base, [stub.shifted(dz=640) for stub in base]]
+                try:
+                    ev, tracks, jobs, _ = builder.trial(lists)
+                except case_stim.CaseError:
+                    break
+                six = all(fields["layer_mask"] == (1 << fmt.N_LAYER) - 1 for fields in jobs)
+                if len(jobs) >= 2 * fmt.N_CAND and six:
+                    break
+                builder.drop()
+            if len(jobs) == 2 * fmt.N_CAND and six and ev.n_cand == fmt.N_CAND:
+                builder.keep()
+                patterns.append(lists)
+                kept.append((ev, tracks))
+                break
+            builder.drop()
+        else:
+            raise CaseError(f"no event of {draw.__name__} with {2 * fmt.N_CAND} six-layer fit jobs")
+    builder.events = []
+    return builder, patterns, kept
+
+
+def case_full_load(events, seed):
+    """Consecutive events of 48 fit jobs over every column, with tracks sent from both edge
+    columns."""
+    rng = np.random.default_rng(seed)
+    builder, patterns, kept = load_patterns(rng)
+    columns = {cand.col for ev, _ in kept for cand in ev.cands}
+    sent = [track["qpt"] for _, tracks in kept for track in tracks]
+    groups = {column // GROUP for column in columns}
+    if len(groups) < fmt.N_COL // GROUP or not {0, fmt.N_COL - 1} <= columns:
+        raise CaseError(f"candidates in columns {sorted(columns)} only")
+    if max(sent) < EDGE_COLUMNS * COLUMN or min(sent) > -EDGE_COLUMNS * COLUMN:
+        raise CaseError(f"no track of each sign sent from the edge columns, QPT {min(sent)} to "
+                        f"{max(sent)}")
+    for index in range(events):
+        builder.event(patterns[index % 2])
+    overflow = ", ".join(str(ev.cand_ovf) for ev, _ in kept)
+    return builder.stim(), (f"{2 * fmt.N_CAND} six-layer fit jobs in each of {events} events, "
+                            f"candidates in {len(columns)} of {fmt.N_COL} columns, tracks sent "
+                            f"from {min(sent) / COLUMN:.2f} to {max(sent) / COLUMN:.2f} columns, "
+                            f"candidate overflow {overflow}")
+
+
 # INTENT OF THE EDGE CASE
 def check_edges(exp_path):
     """Tracks of both signs near zero, across the centre columns and in both edge columns,
@@ -119,9 +220,11 @@ def check_outer(stim_path):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Stimulus of the wide build's top-level cases.")
-    parser.add_argument("case", choices=["join", "cap", "check-edges", "check-outer"],
+    parser.add_argument("case", choices=["join", "cap", "full-load", "check-edges",
+                                         "check-outer"],
                         help="join to chain stimulus files, cap for the candidate cap in both "
-                        "halves, check-edges to check the edge case's expected beats, "
+                        "halves, full-load for 48 fits in every slot over the whole array, "
+                        "check-edges to check the edge case's expected beats, "
                         "check-outer to check that every muon of a stimulus reaches the "
                         "outermost layer")
     parser.add_argument("inputs", nargs="*", help="stimulus files of join and check-outer, the "
@@ -149,9 +252,11 @@ def main(argv=None):
             if not args.inputs:
                 parser.error("join needs stimulus files")
             stim, summary = join(args.inputs), f"{len(args.inputs)} runs"
+        elif args.case == "full-load":
+            stim, summary = case_full_load(args.events, args.seed)
         else:
             stim, summary = case_cap(args.events, args.seed)
-    except CaseError as problem:
+    except (CaseError, case_stim.CaseError) as problem:
         raise SystemExit(f"wide_stim {args.case}: {problem}")
     stimfile.write_stim(args.out, stim)
     print(f"wide_stim {args.case}: {len(stim.events)} events, {summary}", file=sys.stderr)

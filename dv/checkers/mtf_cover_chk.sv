@@ -38,7 +38,11 @@ module mtf_cover_chk #(
 
   `include "mtf_defs.vh"
 
-  localparam integer QPT_COLUMN = 2048;  // track q/pT LSBs per HT column
+`ifdef MTF_WIDE
+  localparam integer QPT_COLUMN = 1024;  // track q/pT LSBs per HT column
+`else
+  localparam integer QPT_COLUMN = 2048;
+`endif
   localparam integer OWN_LIMIT = (SECTOR_BINS / 2) << PHI_BIN_SHIFT;
   localparam integer EDGE_LIMIT = (SECTOR_BINS / 2 - 1) << PHI_BIN_SHIFT;
 
