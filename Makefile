@@ -317,9 +317,10 @@ $(foreach case,$(WIDE_SMALL_CASES),$(eval top_wide_small/$(case): $(CASE_DIR)/wi
 # cases of the two wide builds, so the lines of MTF_WIDE count. The target
 # first reruns every check whose data file is missing or older than its bench
 # or stimulus, then merges the files with verilator_coverage.
-# dv/coverage.py prints the table per design file and every cover point of
-# dv/checkers/, and fails below COV_MIN percent of lines or branches of
-# rtl/*.v, on a cover point never hit, or on a file it cannot parse.
+# dv/coverage.py prints the table per design file, the lines and branches
+# never hit and every cover point of dv/checkers/, and fails below COV_MIN
+# percent of lines or branches of rtl/*.v, on a cover point never hit, or on
+# a file it cannot parse.
 # Exclusions go in dv/coverage.vlt, each with its reason.
 COV_DIR := build/cov
 COV_MIN ?= 90
@@ -351,7 +352,7 @@ coverage-data:
 	if ! $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files > $$log 2>&1; then \
 	  echo "FAIL coverage/data (verilator_coverage, see $$log)"; exit 1; fi; \
 	$(PYTHON) dv/coverage.py $(COV_DIR)/merged.dat --waivers dv/coverage.vlt --min $(COV_MIN) \
-	  --known-zero $(COV_KNOWN_ZERO) \
+	  --missed --known-zero $(COV_KNOWN_ZERO) \
 	  | tee $(COV_DIR)/report.txt; \
 	status=$$?; [ -z "$$missing" ] && [ $$status -eq 0 ]
 

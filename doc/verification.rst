@@ -1474,15 +1474,17 @@ Coverage
 
 Every bench is built with Verilator's line, branch and user coverage, so
 each unit bench and top-level case of ``make test`` leaves a coverage data
-file in ``build/cov/``. The cases of the two wide benches
-(``top_wide/<case>`` and ``top_wide_small/<case>``) are merged with the
-others, so the lines that only ``MTF_WIDE`` compiles are counted from the
-top-level runs as well as from the wide unit benches. The small cases of
-the default build (``top_small/<case>``) are not merged. ``make coverage``
-merges the files with
-``verilator_coverage`` and ``dv/coverage.py`` reads the merged file. It runs
-a check again first when its data file is missing or older than its bench or
-stimulus (``COV_RERUN=0`` turns that off, as in ``.ci/run``).
+file in ``build/cov/``. ``make coverage`` merges them with
+``verilator_coverage`` and ``dv/coverage.py`` reads the merged file and
+lists the lines and branches never hit. It runs a check again first when
+its data file is missing or older than its bench or stimulus
+(``COV_RERUN=0`` turns that off, as in ``.ci/run``).
+
+The cases of the two wide benches (``top_wide/<case>`` and
+``top_wide_small/<case>``) are merged with the others, so the lines that
+only ``MTF_WIDE`` compiles are counted from the top-level runs as well as
+from the wide unit benches. The small cases of the default build
+(``top_small/<case>``) are not merged.
 
 We count the points that Verilator places in the design files
 (``rtl/*.v`` and ``rtl/*.vh``):
@@ -1500,8 +1502,9 @@ parsed, and when a cover point of ``dv/checkers/`` was never hit.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` in the last ``.ci/run``, over
-every check of ``make test`` (the README gives the run).
+The figures below are from ``make coverage`` over every unit bench of
+``make test`` and every top-level case of the default and wide benches, all
+passing. The small cases of the default build are not in them.
 
 .. list-table::
    :header-rows: 1
@@ -1533,9 +1536,9 @@ every check of ``make test`` (the README gives the run).
      - 40 of 40
      - 100.0
    * - ``mtf_ht_readout``
-     - 106 of 106
+     - 117 of 117
      - 100.0
-     - 18 of 18
+     - 22 of 22
      - 100.0
    * - ``mtf_ht_suppress``
      - no procedural code
@@ -1545,22 +1548,22 @@ every check of ``make test`` (the README gives the run).
    * - ``mtf_ht_window``
      - 70 of 70
      - 100.0
-     - 11 of 12
-     - 91.7
-   * - ``mtf_kf``
-     - 157 of 157
+     - 12 of 12
      - 100.0
-     - 63 of 64
-     - 98.4
+   * - ``mtf_kf``
+     - 159 of 159
+     - 100.0
+     - 67 of 68
+     - 98.5
    * - ``mtf_kf_engine``
      - 84 of 84
      - 100.0
      - 26 of 26
      - 100.0
    * - ``mtf_kf_prep``
-     - 40 of 40
+     - 41 of 41
      - 100.0
-     - 12 of 12
+     - 14 of 14
      - 100.0
    * - ``mtf_kf_recip``
      - 30 of 30
@@ -1623,9 +1626,9 @@ every check of ``make test`` (the README gives the run).
      - 40 of 40
      - 100.0
    * - ``mtf_out``
-     - 170 of 170
+     - 206 of 206
      - 100.0
-     - 72 of 72
+     - 92 of 92
      - 100.0
    * - ``mtf_ram_1p``
      - 6 of 6
@@ -1638,12 +1641,12 @@ every check of ``make test`` (the README gives the run).
      - 4 of 4
      - 100.0
    * - ``mtf_regs``
-     - 133 of 133
+     - 158 of 158
      - 100.0
-     - 36 of 36
+     - 42 of 42
      - 100.0
    * - ``mtf_regs_stat``
-     - 54 of 54
+     - 56 of 56
      - 100.0
      - 12 of 12
      - 100.0
@@ -1663,10 +1666,10 @@ every check of ``make test`` (the README gives the run).
      - 10 of 10
      - 100.0
    * - ``mtf_stub_buf``
-     - 172 of 175
+     - 175 of 175
+     - 100.0
+     - 57 of 58
      - 98.3
-     - 55 of 58
-     - 94.8
    * - ``mtf_stub_collect``
      - 82 of 84
      - 97.6
@@ -1688,9 +1691,9 @@ every check of ``make test`` (the README gives the run).
      -
      -
    * - ``mtf_track_sel``
-     - 79 of 79
+     - 132 of 132
      - 100.0
-     - 42 of 42
+     - 66 of 66
      - 100.0
    * - ``mtf_track_sel_cmp``
      - 72 of 72
@@ -1707,11 +1710,21 @@ every check of ``make test`` (the README gives the run).
      - 100.0
      - 8 of 8
      - 100.0
+   * - ``mtf_z0_hist``
+     - 70 of 70
+     - 100.0
+     - 34 of 34
+     - 100.0
+   * - ``mtf_z0_hist_peak``
+     - 3 of 3
+     - 100.0
+     - 4 of 4
+     - 100.0
    * - Total
-     - 2,764 of 2,769
-     - 99.8
-     - 671 of 682
-     - 98.4
+     - 2,970 of 2,972
+     - 99.9
+     - 772 of 780
+     - 99.0
 
 Every design file with procedural code reaches 90 % of lines and branches,
 except the branches of the shared functions of the Kalman update
@@ -1738,13 +1751,15 @@ comes from reading the RTL, and the others have not been analysed:
   stub count at ``N_STUB + 1``, and a stub or trailer beyond the limit that
   comes after the trailer deadline. The generator's overlong frame has 33
   stubs.
-- ``mtf_stub_buf`` (3 lines, 3 branches): the drop and overlap totals of
-  one event saturating at 255, which needs more than 255 dropped or
-  overlapping stubs in one event. The third line and branch were not
-  analysed.
 - ``mtf_stub_collect`` (2 lines): the list-full statistic saturating.
-- ``mtf_ht_window`` (1 branch), ``mtf_kf`` (1 branch) and ``mtf_stub_fmt``
+- ``mtf_stub_buf`` (1 branch), ``mtf_kf`` (1 branch) and ``mtf_stub_fmt``
   (1 branch, a skipped geometry read): not analysed.
+
+Without the wide top-level cases the merge misses three more lines and
+three more branches, which only they reach: lines 415 to 417 and the
+branches on lines 410 and 444 of ``mtf_stub_buf.v``, and the branch on line
+135 of ``mtf_ht_window.v``. ``top_wide_small/small_full_load`` takes all but
+one of them, and ``top_wide/full_rate`` the remaining arm on line 444.
 
 Exclusions
 ~~~~~~~~~~
@@ -1762,13 +1777,13 @@ input can reach them:
 
    * - Lines
      - Reason
-   * - ``mtf_out.v`` 476 to 477
+   * - ``mtf_out.v`` 592 to 593
      - The output state register holds only its three states once out of
        reset
    * - ``mtf_regs.v`` 564 to 565
      - A write to a layer offset without a field ends with ``pslverr``, so
        ``write_done`` never comes with another field value
-   * - ``mtf_kf_recip_table.vh`` 263
+   * - ``mtf_kf_recip_table.vh`` 267
      - The seed table lists all 256 indices
 
 The rules name line numbers, so ``dv/coverage.py`` fails when a range no
@@ -1781,10 +1796,14 @@ The corner cases of the test plan are cover properties in two bound
 checkers, ``mtf_cover_chk`` on ``mtf_top`` and ``mtf_link_cover_chk`` on
 every ``mtf_link_lane``. The counts are those of the merged data, summed
 over the twelve lanes for the lane points. ``c_saturation`` is the cover
-point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``.
-Every point must be hit. The q/pT points count columns in the build's
-``QPT`` LSB, which is 1/2048 column by default and 1/1024 column in the wide
-build.
+point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``, and
+the last twelve are those of the output and vertex checkers
+(``mtf_out_chk``, ``mtf_z0_hist_chk``). Every point must be hit.
+
+The q/pT points count columns in the ``QPT`` LSB of the build, 1/2048
+column by default and 1/1024 column in the wide build, so that
+``c_qpt_array_edge`` means columns 0 and 63 of the wide array. Its count
+comes mostly from the edge events of ``top_wide/fit_full_load`` (12,000).
 
 .. list-table::
    :header-rows: 1
@@ -1795,82 +1814,82 @@ build.
      - Count
    * - ``c_phi_edge_crossed``
      - A fitted track with phi0 outside the owned range, so ownership drops it
-     - 43
+     - 152
    * - ``c_phi_edge_kept``
      - A track sent with phi0 within one bin of the owned range's edge
-     - 1,292
+     - 1,762
    * - ``c_qpt_near_zero``
      - A track sent with ``|QPT|`` below one column
-     - 1,492
+     - 2,967
    * - ``c_qpt_array_edge``
      - A track sent with ``|QPT|`` in the outer column of the array
-     - 360
+     - 13,624
    * - ``c_overlap_stub``
      - An event stored with a stub from the overlap of two modules
-     - 3,025
+     - 5,350
    * - ``c_cand_cap_full``
      - A candidate set of exactly ``N_CAND`` candidates
-     - 2,250
+     - 3,435
    * - ``c_cand_overflow``
      - A candidate set that overflowed the cap
-     - 1,003
+     - 1,649
    * - ``c_lane_missing``
      - An event closed with a lane ``MISSING``
-     - 31
+     - 37
    * - ``c_lane_mismatch``
      - An event closed with a lane ``MISMATCH``
-     - 7
+     - 11
    * - ``c_lane_crc``
      - An event closed with a lane ``CRC``
-     - 5
+     - 14
    * - ``c_lane_protocol``
      - An event closed with a lane ``PROTOCOL``
-     - 6
+     - 9
    * - ``c_lane_overlong``
      - An event closed with a lane ``OVERLONG``
-     - 3
+     - 6
    * - ``c_lane_truncated``
      - An event closed with a lane ``TRUNCATED``
-     - 3
+     - 11
    * - ``c_lane_late``
      - A late lane frame counted
-     - 28
+     - 34
    * - ``c_stub_dropped``
      - A stub dropped on a foreign geometry bank
-     - 74
+     - 170
    * - ``c_list_full``
      - A stub list of a layer full, with matches refused
-     - 5
+     - 28
    * - ``c_track_cap``
      - More selected tracks than ``N_TRACK``
-     - 1,285
+     - 2,298
    * - ``c_truncated_frame``
      - A frame truncated under back-pressure
-     - 28
+     - 55
    * - ``c_record_overflow``
      - An event dropped with 16 records held
-     - 11
+     - 30
    * - ``c_relock``
      - ``CTRL.RELOCK`` while the slot timer is locked
      - 4
    * - ``c_reset_datapath``
      - ``rst_n`` alone falls with events in flight
-     - 2
+     - 17
    * - ``c_reset_registers``
      - ``presetn`` alone falls with events in flight
-     - 3
+     - 6
    * - ``c_reset_both``
      - Both resets fall together with events in flight
-     - 1
+     - 3
    * - ``c_reset_open_frame``
      - ``rst_n`` falls while a frame is open at the receiver
-     - 3
+     - 18
    * - ``c_abort_trailer``
      - An abort trailer sent
-     - 5
+     - 20
    * - ``c_saturation``
      - A Kalman state saturated (``mtf_kf_cov_chk``)
-     - 43
+     - 83
    * - ``c_lane_id_bad``
      - A header with another lane's ID
      - 1
@@ -1882,46 +1901,82 @@ build.
      - 1
    * - ``c_trailer_no_tlast``
      - A trailer without ``tlast``
-     - 1
+     - 2
    * - ``c_count_mismatch``
      - A trailer whose stub count differs
-     - 1
+     - 4
    * - ``c_invalid_beat``
      - A beat of type 00 inside a frame
      - 1
    * - ``c_crc_bad``
      - A trailer whose CRC differs
-     - 5
+     - 14
    * - ``c_stub_over_limit``
      - A stub beyond ``N_STUB``
-     - 3
+     - 6
    * - ``c_header_late``
      - A header outside its window, or a second one
-     - 50
+     - 67
    * - ``c_frame_overdue``
      - A frame still open after its trailer deadline
      - 1
    * - ``c_close_ok``
      - Lane status ``OK`` at close
-     - 52,503
+     - 93,573
    * - ``c_close_missing``
      - Lane status ``MISSING`` at close
-     - 60
+     - 66
    * - ``c_close_mismatch``
      - Lane status ``MISMATCH`` at close
-     - 17
+     - 22
    * - ``c_close_crc``
      - Lane status ``CRC`` at close
-     - 5
+     - 14
    * - ``c_close_protocol``
      - Lane status ``PROTOCOL`` at close
-     - 6
+     - 9
    * - ``c_close_overlong``
      - Lane status ``OVERLONG`` at close
-     - 3
+     - 6
    * - ``c_close_truncated``
      - Lane status ``TRUNCATED`` at close
-     - 14
+     - 22
+   * - ``c_trailer_waits_vertex``
+     - A frame whose tracks are all sent waits for its vertex time
+     - 122,923
+   * - ``c_vertex_behind_held_frame``
+     - A vertex stored for a record behind the one being sent
+     - 101
+   * - ``c_tie_by_count``
+     - A vertex peak decided by the count between equal window sums
+     - 6,577
+   * - ``c_tie_by_bin``
+     - A vertex peak decided by the bin between equal sums and counts
+     - 850
+   * - ``c_enter_bin_first``
+     - An eligible track entered in the first z0 bin
+     - 95
+   * - ``c_enter_bin_last``
+     - An eligible track entered in the last z0 bin
+     - 73
+   * - ``c_reject_below``
+     - An eligible track below the z0 range
+     - 61
+   * - ``c_reject_above``
+     - An eligible track above the z0 range
+     - 57
+   * - ``c_pair_one_bin``
+     - Two eligible tracks entered in one bin in one cycle
+     - 2,807
+   * - ``c_vertex_found``
+     - A vertex found
+     - 9,243
+   * - ``c_vertex_below_min``
+     - No vertex, with a peak sum that is not zero
+     - 888
+   * - ``c_reset_in_fill``
+     - ``rst_n`` falls while the histogram fills
+     - 23
 
 Formal
 ------

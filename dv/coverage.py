@@ -78,6 +78,8 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="lowest passing percentage")
     parser.add_argument("--known-zero", nargs="*", default=[],
                         help="cover points never hit, listed as known failures")
+    parser.add_argument("--missed", action="store_true",
+                        help="also list the design lines and branches never hit")
     args = parser.parse_args()
 
     root = Path.cwd().resolve()
@@ -126,6 +128,17 @@ def main():
         branch_total += b_total
         print(f"{Path(path).stem:<28}{cell(l_hit, l_total)}{cell(b_hit, b_total)}")
     print(f"{'total':<28}{cell(line_hit, line_total)}{cell(branch_hit, branch_total)}")
+
+    if args.missed:
+        print("Missed:")
+        for path in sorted(lines):
+            missed_lines = sorted(number for number, count in lines[path].items() if not count)
+            missed_branches = sorted({line for (line, _, _), count in branches[path].items()
+                                      if not count})
+            if missed_lines:
+                print(f"  {path} lines {', '.join(map(str, missed_lines))}")
+            if missed_branches:
+                print(f"  {path} branches on lines {', '.join(map(str, missed_branches))}")
 
     if args.waivers:
         print("Exclusions:")
