@@ -448,5 +448,10 @@ the gate-level section of ``doc/verification.rst``.
 
 ``mtf_z0_hist`` is one of the unit netlists (``GATE_PARTS.mtf_top``). Before
 it was listed there it was synthesized inside the top glue, so the joined
-netlist held it then too. ``make gate`` with ``WIDE=1`` stops, because the
-benches are for the default build.
+netlist held it then too. Alone at the small size it synthesizes to 109,240
+cells in 140 s at one core. Of these, 57,475 are buffers and delay cells and
+7,186 are flops, and it has no SRAM macro. The top glue is then left with 9
+cells, 4 of them flops (``make gate GATE_CORES=1``).
+
+``make gate`` with ``WIDE=1`` stops, because the benches are for the default
+build.

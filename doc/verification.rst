@@ -728,17 +728,42 @@ removed in the RTL:
   reset. This removes simulation pessimism only, because a start selects the
   seed, so any known content of the register gives the same result.
 
-With all three changes, ``make gate`` passes on the joined small-top netlist
-(1,059,321 cells with the synthesis buffers, 372,381 cell instances in its
-module text after buffer removal, against 688,539 before). ``tb_gate`` keeps
-every control output known, and ``tb_gate_case`` gives its 17 output beats
-equal to the model's in 503 s of Icarus after a 189 s compile.
+With all three changes, ``make gate`` passes on the joined small-top netlist.
+The figures below are from the current RTL, with ``mtf_z0_hist`` synthesized
+as a part of its own. They were measured by ``make gate GATE_CORES=1`` with
+the default ``GATE_MEMORY``, except the last row.
 
-Those figures are from an earlier netlist. On the current RTL the joined
-netlist holds 1,064,169 cells. ``tb_gate`` passes on it, and
-``tb_gate_case`` passes with the output beats of three events equal to the
-model's, for ``small_full_load`` (``make gate``) and for ``small_fit_load``
-(18 beats, ``make gate/tb_gate_case GATE_CASE=small_fit_load``).
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of the 12 parts and the top glue, one at a time
+     - 1,188,991 cells with the synthesis buffers, 9 of them in the top glue
+     - 23 min
+   * - Buffer removal and compile, for each bench
+     - 817,400 cell instances in the module text, 435,153 after removal
+     - 142 s
+   * - ``tb_gate``
+     - PASS, every control output known in each of the 200 cycles
+     - 53 s
+   * - ``tb_gate_case`` on ``small_full_load``
+     - PASS, 17 output beats equal to the model's
+     - 376 s
+   * - ``tb_gate_case`` on ``small_fit_load``
+       (``make gate/tb_gate_case GATE_CASE=small_fit_load``)
+     - PASS, 18 output beats equal to the model's
+     - 387 s
+
+Every trailer of both cut stimuli has ``VTX_VALID`` set and a non-zero
+``VTX_MASK``, so the comparison covers the output of the ``mtf_z0_hist``
+netlist as well. The benches of ``make gate-rtl`` pass on the same RTL in
+31 s together.
+
+Sampled every 15 s, buffer removal reached 6.1 GB resident in Yosys and the
+Icarus compile 5.4 GB, so ``GATE_MEMORY`` stays at 7,000,000 kB. The largest
+part synthesis (``mtf_kf_engine``) took 1.2 GB.
 
 Test plan
 ---------
