@@ -2022,7 +2022,9 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - abc bmc3, bmc, depth 272 with ``tready`` high (``ready``) and depth
        240 with any ``tready`` (``stall``)
      - PASS
-     - 5.6 min, 9.9 min with the vertex path (7.0 min of CPU, load near 27)
+     - 5.6 min, 9.9 min with the vertex path (7.0 min of CPU, load near
+       27). Later 2.5 and 3.1 min (5.1 min of CPU in the second) at a load
+       near 16
 
 The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
 the shared 8-core build machine, one proof after the other, while other jobs
@@ -2038,6 +2040,20 @@ run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
 passed before the whole small top could elaborate.
 
+We looked for a faster form of ``out_frames`` that keeps both depths and
+found none, so it runs as before. Its two tasks spend little time in the
+SAT search (about 10,000 conflicts over 272 frames for ``ready``) and most
+of it in the unrolled model, which grows by about 5,600 variables a frame.
+On the ``ready`` task, against ``abc bmc3`` as it is:
+
+- CaDiCaL, Glucose and Satoko inside bmc3 were 4 to 10 times slower over
+  the first frames, and btormc and smtbmc with yices more than 10 times.
+- ``scorr; dc2`` before bmc3, all assertions merged in one output
+  (``orpos``), sequential folding of the assumptions, bmc3 without
+  restarts or with OR-decomposition, and the tracked-event assertions
+  alone all ran at the same speed.
+- pdr had proven 4 of the 12 assertions after 3 minutes and was stopped.
+
 Small wide configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2046,7 +2062,8 @@ an 8 x 8 array in two wave stages of two column pairs each. The readout then
 reads four columns a cycle and the ranked store takes 16 inputs a cycle,
 which is the structure of the full-size wide build. Each
 ``formal/<proof>_wide.sby`` is the default script with the extra define,
-and ``ht_readout_once_wide`` also changes the engine.
+and ``ht_readout_once_wide`` also changes the engines and splits the proof
+in two tasks.
 
 .. list-table::
    :header-rows: 1
@@ -2057,9 +2074,11 @@ and ``ht_readout_once_wide`` also changes the engine.
      - Result
      - Run time (process time)
    * - ``ht_readout_once_wide``
-     - smtbmc bitwuzla, prove, k-induction depth 36
-     - PASS
-     - 9.7 and 18.3 min (7.1 and 8.6 min)
+     - smtbmc, base case yices, induction bitwuzla, both ``--syn``, prove,
+       k-induction depth 36, tasks ``control`` and ``data``
+     - PASS (both tasks)
+     - 2.6 min (3.6 min), against 4.1 min (7.1 min) for the earlier
+       single task run just before it
    * - ``contract_mtf_ht_wide``
      - smtbmc yices, prove, k-induction depth 36
      - PASS
@@ -2069,13 +2088,26 @@ and ``ht_readout_once_wide`` also changes the engine.
      - PASS
      - 0.9 min (0.2 min)
 
-With yices, ``ht_readout_once_wide`` passed its base case and then spent
-more than 20 minutes in the last induction step without an answer, so it
-uses bitwuzla. The times are wall times on the shared machine at a load of
-15 to 24, and ``ht_readout_once_wide`` was run twice. In the same session
-the default ``ht_readout_once`` took 10.9 min (3.1 min of process time) and
-``contract_mtf_ht`` 9.0 min (2.0 min), so the slower run of the wide readout
-proof came within 2 minutes of the 20-minute limit of ``FORMAL_TIMEOUT``.
+The ``control`` task of ``ht_readout_once_wide`` proves ``set_once``,
+``set_tag`` and every ``inv_`` invariant without the data properties. They
+close at the first induction step. The ``data`` task proves ``set_count``
+and ``cell_once`` with everything ``control`` proves as assumptions. Its
+induction still needs all 36 steps, because the data path has no
+invariant. Both tasks keep the cut, the depth and the wrapper. With
+``--syn`` the model goes through ABC before it is written for the solver,
+which cut the base case by about 40 % and the induction by about 30 %.
+
+The single task took 9.7 and 18.3 min (7.1 and 8.6 min of process time)
+at a load of 15 to 24. Its base case with bitwuzla took longer than its
+induction, and with yices the induction spent more than 20 minutes in the
+last step without an answer. In the same session the default
+``ht_readout_once`` took 10.9 min (3.1 min of process time) and
+``contract_mtf_ht`` 9.0 min (2.0 min), so the slower run of the wide
+readout proof came within 2 minutes of the 20-minute limit of
+``FORMAL_TIMEOUT``. The run times of the two forms in the table were taken
+back to back with ``make formal/ht_readout_once_wide`` at a load of 16 to
+18. A first pair of runs gave 3.1 min for a form without ``--syn`` and
+3.9 min for the single task.
 
 Event-marker contracts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2309,24 +2341,40 @@ record one cycle early (``vtx_on_time``) and every mask bit set
      - PASS
      - 3 s
    * - ``contract_mtf_out``
-     - PASS (all four tasks, reset free)
-     - 6.1 min (``-j 2``): ``frame`` 1.5 min, ``order`` 6.1 min, ``due``
-       1.5 min, ``timing`` 3.3 min. CPU time 7.5 min for ``order``, at most
-       2.5 min for each of the others. With the vertex path 10.3 min at a
-       load near 27: ``frame`` 0.7, ``order`` 10.3, ``due`` 3.5, ``timing``
-       8.2 min, and CPU time 4.8 min for ``order``, at most 2.0 min for each
-       of the others
+     - PASS (all six tasks, reset free)
+     - 1.0 and 1.3 min (2.1 min of CPU in the second run) at a load of 16
+       to 18, against 2.3 and 2.9 min (4.5 min of CPU) for the earlier four
+       tasks, each run just before it. Earlier four-task runs: 6.1 min, and
+       10.3 min with the vertex path at a load near 27
 
-All four tasks of ``mtf_out`` are decided for every reachable state. The
-``order``, ``due`` and ``timing`` tasks are k-inductions of depth 1. They
-are made inductive by the invariants of ``formal/contract_mtf_out_inv.sv``
-(see `Induction invariants`_), which tie the due queue, the record FIFO, the
-track set tokens, the prefetch and the frame state of the unit to the record
-history of the contract. The ``due`` task takes the invariants that the
-``order`` task proves as assumptions, on the same harness, and proves only
-the count of events owed and ``header_after_due``. In one task with the
-``order`` invariants the count did not finish: a form that sums over the
-record FIFO was stopped after 15 minutes, and the ghost marks after 5.
+All six tasks of ``mtf_out`` are decided for every reachable state. Every
+task except ``frame`` is a k-induction of depth 1, made inductive by the
+invariants of ``formal/contract_mtf_out_inv.sv`` (see `Induction
+invariants`_), which tie the due queue, the record FIFO, the track set
+tokens, the prefetch and the frame state of the unit to the record history
+of the contract. Each invariant is asserted in exactly one task, and a task
+takes as assumptions only invariants that an earlier task proves without
+them:
+
+- ``order`` proves the order guarantees and the unit invariants, with no
+  invariant assumed.
+- ``marks`` proves the steps of the ghost marks (``inv_mark_pending``,
+  ``inv_mark_head``, ``inv_mark_chain``) on the ``order`` invariants.
+- ``span`` proves ``inv_mark_span`` on both.
+- ``due`` proves the count of events owed and ``header_after_due`` on all
+  three.
+- ``timing`` proves the guarantees with ``tready`` high and the invariants
+  that hold only then on the ``order`` invariants. Its build adds
+  assertions and no state, so the ``order`` proof holds for it.
+
+The split changes no property and no depth. Until it, ``order`` also proved
+the marks and ``timing`` the ``order`` invariants, and the ghost marks took
+most of the time. With the mark steps assumed in the same cycle, each span
+follows from the chain of marks, so ``span`` closes in under half a
+minute. In one task with the ``order`` invariants the count of events owed
+did not finish: a form that sums over the record FIFO was stopped after 15
+minutes, and the ghost marks after 5.
+
 Every task resets in the first cycle and leaves ``rst_n`` free after it,
 with ``frame_rst_n`` low only together with ``rst_n``, so the guarantees
 hold after a reset in mid-traffic. A reset empties the contract's record

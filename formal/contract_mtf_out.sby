@@ -1,6 +1,8 @@
 [tasks]
 frame
 order
+marks
+span
 due
 timing
 
@@ -8,6 +10,10 @@ timing
 frame: mode prove
 order: mode prove
 order: depth 1
+marks: mode prove
+marks: depth 1
+span: mode prove
+span: depth 1
 due: mode prove
 due: depth 1
 timing: mode prove
@@ -16,12 +22,16 @@ timing: depth 1
 [engines]
 frame: abc scorr; dc2; pdr
 order: smtbmc bitwuzla
+marks: smtbmc bitwuzla
+span: smtbmc bitwuzla
 due: smtbmc bitwuzla
 timing: smtbmc bitwuzla
 
 [script]
 frame: read_slang -DMTF_SMALL --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv unit.sv
 order: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
+marks: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
+span: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
 due: read_slang -DMTF_SMALL -DINVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
 timing: read_slang -DMTF_SMALL -DINVARIANTS -DTIMING_INVARIANTS --no-implicit-memories --top contract_mtf_out_unit mtf_out.v contract_mtf_out.sv contract_mtf_out_inv.sv unit.sv
 hierarchy -top contract_mtf_out_unit
@@ -32,12 +42,28 @@ opt_clean
 
 # Assertions of the task
 frame: select -set keep n:*track_in_frame n:*trailer_in_frame n:*trailer_count n:*abort_after_reset n:*trailer_last n:*idle_in_reset
-order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches n:*abort_first n:*abort_fields n:*inv_* n:*inv_owed* %d
-due: select -set keep n:*header_after_due n:*inv_*
-timing: select -set keep n:*header_on_grid n:*header_on_time n:*abort_on_time n:*frame_no_gap n:*trailer_on_time n:*trailer_not_early n:*track_within_count n:*trailer_complete n:*inv_* n:*inv_mark_* %d n:*inv_owed* %d
+order: select -set keep n:*header_in_order n:*header_closes_frame n:*header_track_cap n:*trailer_tag_matches n:*abort_first n:*abort_fields n:*inv_* n:*inv_owed* %d n:*inv_mark_* %d
+marks: select -set keep n:*inv_mark_* n:*inv_mark_span %d
+span: select -set keep n:*inv_mark_span
+due: select -set keep n:*header_after_due n:*inv_owed*
+timing: select -set keep n:*header_on_grid n:*header_on_time n:*abort_on_time n:*frame_no_gap n:*trailer_on_time n:*trailer_not_early n:*track_within_count n:*trailer_complete n:*g_timing.*
+
+# Lemmas
+# A task takes as assumptions only invariants that another task proves
+# without them: order proves the unit invariants alone, marks the steps of
+# the ghost marks on those, span the mark spans on both, due the count of
+# events owed on all three, and timing its tready-high invariants on those
+# of order. The timing build adds assertions only, so its state is that of
+# the others.
+marks: select -set lemma n:*inv_* n:*inv_owed* %d n:*inv_mark_* %d
+span: select -set lemma n:*inv_* n:*inv_owed* %d n:*inv_mark_span %d
+due: select -set lemma n:*inv_* n:*inv_owed* %d
+timing: select -set lemma n:*inv_* n:*inv_owed* %d n:*inv_mark_* %d n:*g_timing.* %d
+marks: chformal -assert -assert2assume @lemma
+span: chformal -assert -assert2assume @lemma
+due: chformal -assert -assert2assume @lemma
+timing: chformal -assert -assert2assume @lemma
 delete t:$assert @keep %d
-# The due task rests on the invariants that the order task proves
-due: chformal -assert2assume n:*inv_* n:*inv_owed* %d
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean

@@ -1,9 +1,14 @@
+[tasks]
+data
+control
+
 [options]
 mode prove
 depth 36
 
 [engines]
-smtbmc bitwuzla
+smtbmc --basecase --syn yices
+smtbmc --induction --syn bitwuzla
 
 [script]
 read_slang -DMTF_SMALL -DMTF_WIDE --no-implicit-memories --top ht_readout_once_prop mtf_ht_array.v mtf_ht_suppress.v mtf_ht_rank.v mtf_ht_window.v mtf_ht_readout.v mtf_ht.v ht_readout_once_prop.sv
@@ -20,6 +25,15 @@ opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 splitnets -driver
+
+# Assertions of the task
+# The control task proves the set markers and the inv_ invariants without
+# the data properties. The data task proves the count and the cells and
+# takes everything the control task proves as assumptions.
+select -set data n:*set_count n:*cell_once
+control: chformal -assert -remove @data
+data: chformal -assert -assert2assume t:* @data %d
+
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean
