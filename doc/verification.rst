@@ -2023,7 +2023,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        240 with any ``tready`` (``stall``)
      - PASS
      - 5.6 min, 9.9 min with the vertex path (7.0 min of CPU, load near
-       27). Later 2.5 and 3.1 min (5.1 min of CPU in the second) at a load
+       27). Later 2.5 and 3.1 min (5.2 min of CPU in the second) at a load
        near 16
 
 The run times are the wall times of ``make formal/<proof>`` (``-j 2``) on
@@ -2042,12 +2042,13 @@ passed before the whole small top could elaborate.
 
 We looked for a faster form of ``out_frames`` that keeps both depths and
 found none, so it runs as before. Its two tasks spend little time in the
-SAT search (about 10,000 conflicts over 272 frames for ``ready``) and most
+SAT search (about 12,000 conflicts over 272 frames for ``ready``) and most
 of it in the unrolled model, which grows by about 5,600 variables a frame.
 On the ``ready`` task, against ``abc bmc3`` as it is:
 
-- CaDiCaL, Glucose and Satoko inside bmc3 were 4 to 10 times slower over
-  the first frames, and btormc and smtbmc with yices more than 10 times.
+- CaDiCaL, Glucose and Satoko inside bmc3 were 3 to more than 10 times
+  slower over the first frames, and btormc and smtbmc with yices more than
+  10 times.
 - ``scorr; dc2`` before bmc3, all assertions merged in one output
   (``orpos``), sequential folding of the assumptions, bmc3 without
   restarts or with OR-decomposition, and the tracked-event assertions
