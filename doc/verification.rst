@@ -2368,7 +2368,7 @@ them:
   that hold only then on the ``order`` invariants. Its build adds
   assertions and no state, so the ``order`` proof holds for it.
 
-The split changes no property and no depth. Until it, ``order`` also proved
+The split changes no property and no depth. Before it, ``order`` also proved
 the marks and ``timing`` the ``order`` invariants, and the ghost marks took
 most of the time. With the mark steps assumed in the same cycle, each span
 follows from the chain of marks, so ``span`` closes in under half a
