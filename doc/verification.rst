@@ -2133,20 +2133,10 @@ run together under ``make -j``.
 ``out_frames`` is the proof of the output framing on ``mtf_out`` alone that
 passed before the whole small top could elaborate.
 
-We looked for a faster form of ``out_frames`` that keeps both depths and
-found none, so it runs as before. Its two tasks spend little time in the
-SAT search (about 12,000 conflicts over 272 frames for ``ready``) and most
-of it in the unrolled model, which grows by about 5,600 variables a frame.
-On the ``ready`` task, against ``abc bmc3`` as it is:
-
-- CaDiCaL, Glucose and Satoko inside bmc3 were 3 to more than 10 times
-  slower over the first frames, and btormc and smtbmc with yices more than
-  10 times.
-- ``scorr; dc2`` before bmc3, all assertions merged in one output
-  (``orpos``), sequential folding of the assumptions, bmc3 without
-  restarts or with OR-decomposition, and the tracked-event assertions
-  alone all ran at the same speed.
-- pdr had proven 4 of the 12 assertions after 3 minutes and was stopped.
+No faster form of ``out_frames`` at the same depths was found. Its time
+goes into the unrolled model (about 5,600 variables a frame) rather than
+the SAT search, and other solvers inside bmc3, btormc, smtbmc and pdr were
+slower on its ``ready`` task.
 
 Small wide configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2191,17 +2181,10 @@ invariant. Both tasks keep the cut, the depth and the wrapper. With
 ``--syn`` the model goes through ABC before it is written for the solver,
 which cut the base case by about 40 % and the induction by about 30 %.
 
-The single task took 9.7 and 18.3 min (7.1 and 8.6 min of process time)
-at a load of 15 to 24. Its base case with bitwuzla took longer than its
-induction, and with yices the induction spent more than 20 minutes in the
-last step without an answer. In the same session the default
-``ht_readout_once`` took 10.9 min (3.1 min of process time) and
-``contract_mtf_ht`` 9.0 min (2.0 min), so the slower run of the wide
-readout proof came within 2 minutes of the 20-minute limit of
-``FORMAL_TIMEOUT``. The run times of the two forms in the table were taken
-back to back with ``make formal/ht_readout_once_wide`` at a load of 16 to
-18. A first pair of runs gave 3.1 min for a form without ``--syn`` and
-3.9 min for the single task.
+The single task took 9.7 and 18.3 min at a load of 15 to 24, within 2
+minutes of the 20-minute limit of ``FORMAL_TIMEOUT``. With yices its
+induction did not finish in 20 minutes. The times of the two forms in the
+table were taken back to back at a load of 16 to 18.
 
 Event-marker contracts
 ~~~~~~~~~~~~~~~~~~~~~~
