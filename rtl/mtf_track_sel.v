@@ -58,6 +58,7 @@ module mtf_track_sel (
   localparam [VTX_STEP_W-1:0] VTX_LAST_STEP = VTX_LAST[VTX_STEP_W-1:0];
   localparam integer MASK_FIELD_W = TRK_REF_LSB - TRK_MASK_LSB;  // LAYER_MASK of the track beat
   localparam integer VFIELD_W = TRK_Z0_W + TRK_QPT_W + MASK_FIELD_W + 1;  // z0, qpt, mask, sat
+  localparam integer SET_FIELD_W = N_FIT * VFIELD_W;
 
   // PORTS
   input wire clk;
@@ -387,28 +388,38 @@ module mtf_track_sel (
   // VERTEX FIELDS
   // A narrow copy of every stored fit, in flops, gives the vertex feed two
   // read ports of its own, so that it never competes with the reads of out.
-  reg [VFIELD_W-1:0] vtx_field_reg[0:N_SET-1][0:N_FIT-1];
-  integer vs;
-  integer ve;
-  integer vc;
+  // Each entry is a register of its own rather than an array element, because
+  // synthesis would infer a memory from the array and refuse it at full size.
+  wire [N_SET*SET_FIELD_W-1:0] vtx_field;
 
-  always @(posedge clk) begin
-    for (vs = 0; vs < N_SET; vs = vs + 1) begin
-      for (ve = 0; ve < N_FIT; ve = ve + 1) begin
-        for (vc = 0; vc < N_COMB; vc = vc + 1) begin
-          if (wr_valid[vc] && ev_set == vs[SET_W-1:0] &&
-              wr_entry[vc*ENTRY_W+:ENTRY_W] == ve[ENTRY_W-1:0]) begin
-            vtx_field_reg[vs][ve] <= {
-              wr_data[vc*RES_W+TRK_SAT_BIT],
-              wr_data[vc*RES_W+TRK_MASK_LSB+:MASK_FIELD_W],
-              wr_data[vc*RES_W+TRK_QPT_LSB+:TRK_QPT_W],
-              wr_data[vc*RES_W+TRK_Z0_LSB+:TRK_Z0_W]
-            };
+  genvar gs;
+  genvar ge;
+  generate
+    for (gs = 0; gs < N_SET; gs = gs + 1) begin : g_vtx_set
+      for (ge = 0; ge < N_FIT; ge = ge + 1) begin : g_vtx_entry
+        localparam [SET_W-1:0] SET = gs;
+        localparam [ENTRY_W-1:0] ENTRY = ge;
+        reg [VFIELD_W-1:0] field_reg;
+        integer port;
+
+        // Write ports, the last one that names the entry wins
+        always @(posedge clk) begin
+          for (port = 0; port < N_COMB; port = port + 1) begin
+            if (wr_valid[port] && ev_set == SET && wr_entry[port*ENTRY_W+:ENTRY_W] == ENTRY) begin
+              field_reg <= {
+                wr_data[port*RES_W+TRK_SAT_BIT],
+                wr_data[port*RES_W+TRK_MASK_LSB+:MASK_FIELD_W],
+                wr_data[port*RES_W+TRK_QPT_LSB+:TRK_QPT_W],
+                wr_data[port*RES_W+TRK_Z0_LSB+:TRK_Z0_W]
+              };
+            end
           end
         end
+
+        assign vtx_field[gs*SET_FIELD_W+ge*VFIELD_W+:VFIELD_W] = field_reg;
       end
     end
-  end
+  endgenerate
 
   // VERTEX FEED
   // The first pair is looked up in the issue cycle, one cycle before the
@@ -475,12 +486,13 @@ module mtf_track_sel (
   end
 
   // Field read and track word
+  wire [SET_FIELD_W-1:0] vtx_set_field = vtx_field[vtx_rd_set_reg*SET_FIELD_W+:SET_FIELD_W];
   wire [VTX_LANES*VT_W-1:0] vtx_word;
 
   genvar gv;
   generate
     for (gv = 0; gv < VTX_LANES; gv = gv + 1) begin : g_vtx_lane
-      wire [VFIELD_W-1:0] field = vtx_field_reg[vtx_rd_set_reg][vtx_entry_reg[gv]];
+      wire [VFIELD_W-1:0] field = vtx_set_field[vtx_entry_reg[gv]*VFIELD_W+:VFIELD_W];
       wire [TRK_Z0_W-1:0] z0 = field[0+:TRK_Z0_W];
       wire [TRK_QPT_W-1:0] qpt = field[TRK_Z0_W+:TRK_QPT_W];
       wire [MASK_FIELD_W-1:0] mask = field[TRK_Z0_W+TRK_QPT_W+:MASK_FIELD_W];
