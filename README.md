@@ -145,10 +145,10 @@ schedule.
 | Model alone, 10,000 single muons, 1.5 to 100 GeV/c: RMS of (chip - double fit) / RMS of (double fit - truth), q/pT, phi0, cot(theta), z0 | 0.0022, 0.0049, 0.0165, 0.0130 | at most 0.05 | `make accuracy-wide` |
 | Same run, mean of (chip - double fit) / RMS of (double fit - truth) | 0.0000, 0.0004, 0.0001, 0.0015 | at most 0.01 | `make accuracy-wide` |
 | Same run, chi-square within 5 % or 0.5 of the double fit, both views | 100 % of 10,000 fits | at least 99 % | `make accuracy-wide` |
-| RTL against the model on the same 10,000 muons | not measured (Known issues) | exact | `make fit-accuracy-wide` |
+| RTL on the same 10,000 muons: differences from the model, then the RMS and mean ratios and chi-square as above | 0 differences; RMS 0.0022, 0.0049, 0.0165, 0.0130; mean 0.0000, 0.0004, 0.0001, 0.0015; chi-square 10,000 of 10,000; worst latency 283 cycles | exact, and as above | `make fit-accuracy-wide` |
 | RTL efficiency for pT of 1.5 GeV/c or more, 2,000 events with 300 noise stubs, and unmatched tracks per event | 0.9975 (1,995 of 2,000), 0.001 unmatched, 0 differences from the model | at least 0.95, at most 1.0 | `make efficiency-wide` |
 | RTL throughput, 384 stubs per event, one event every 36 cycles | 1,000 events, no drop, worst latency 252 cycles | 1,000 events, at most 320 cycles | `make top_wide/full_rate` |
-| RTL fit load, 48 fits started in every 36-cycle window | 1,000 events, no fit dropped, worst latency 282 cycles | no drop, at most 320 cycles | `make top_wide/fit_full_load` |
+| RTL fit load, 48 fits started in every 36-cycle window, tracks over all 64 columns and in both edge columns | 1,000 events, 24,000 tracks, no fit dropped, worst latency 284 cycles | no drop, at most 320 cycles | `make top_wide/fit_full_load` |
 
 ## Synthesis
 
@@ -176,9 +176,10 @@ The rows of `mtf_track_sel`, `mtf_out` and `mtf_regs` are those of the
 units before the vertex path was added to them (5,472 more flops in
 `mtf_track_sel`), and they have not been synthesized since (Known issues).
 
-In the wide build the changed units were synthesized alone at full size,
-with the define passed on the command line, because `syn/config.mk` has no
-switch for it yet.
+In the wide build two of the changed units were synthesized alone at full
+size, with the define passed on the command line. `WIDE=1` now selects the
+wide build for `make synth` and `make pnr` (`doc/implementation.rst`), and
+has not yet been used at full size.
 
 | Unit, full size | Default build | Wide build | Measured by |
 |---|---|---|---|
