@@ -223,6 +223,18 @@ Checks
   contracts themselves with ``UNIT_PROOF = 1``. The slot-grid checks of
   ``mtf_link_rx`` apply only while the lanes keep the grid of the first
   header.
+- ``mtf_link_rx_vote_chk`` (in ``mtf_link_rx_chk.sv``) checks every close
+  of ``mtf_link_rx`` against the vote rule, in every window and whatever
+  the headers. It keeps the slot timer of ``link_rx_relock`` on the lane
+  ports, takes the first header of each lane in a window and, at the window
+  end, counts the headers that carry each event and bunch ID pair. The
+  largest group gives the reference IDs, and on a tie the group that holds
+  the lowest lane. The close must come ``L_IN + T_CLOSE - 1`` cycles after
+  the window end and carry these IDs. A lane without a header must have the
+  code ``MISSING``, a lane whose IDs differ must have ``MISMATCH``, and no
+  other lane may have either code. The cover points ``c_lane0_outvoted``
+  (``lane_id_mismatch``) and ``c_tie_to_lane0`` (``lane_id_tie``) show that
+  the cases reach a lost vote of lane 0 and a tie.
 - Each case checks that its stimulus does what the case is about (for
   example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
   ``mixed_layers_stall``), so that a change of generator cannot leave a case

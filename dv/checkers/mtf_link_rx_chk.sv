@@ -235,3 +235,263 @@ bind mtf_link_rx mtf_link_rx_chk u_mtf_link_rx_chk (
     .close_tag     (close_tag),
     .close_status  (close_status)
 );
+
+module mtf_link_rx_vote_chk (
+    clk,
+    rst_n,
+    s_axis_tdata,
+    s_axis_tvalid,
+    s_axis_tready,
+    cfg_en,
+    cfg_relock,
+    close_valid,
+    close_status,
+    close_event_id,
+    close_bunch_id
+);
+
+  `include "mtf_defs.vh"
+
+  localparam integer ID_W = EVENT_ID_W + BUNCH_ID_W;
+  localparam integer MISS_UNLOCK = 4;  // empty windows in a row
+  localparam integer LOCK_WAIT = EVENT_PERIOD + 2;  // release to the first header that can lock
+  localparam integer CLOSE_WAIT = L_IN + T_CLOSE - 1;  // window end, which is S here, to close
+  localparam integer REC_W = 2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [N_LANE*LANE_DATA_W-1:0] s_axis_tdata;
+  input logic [N_LANE-1:0] s_axis_tvalid;
+  input logic [N_LANE-1:0] s_axis_tready;
+  input logic cfg_en;
+  input logic cfg_relock;
+  input logic close_valid;
+  input logic [N_LANE*LSTAT_W-1:0] close_status;
+  input logic [EVENT_ID_W-1:0] close_event_id;
+  input logic [BUNCH_ID_W-1:0] close_bunch_id;
+
+  // HEADERS
+  // A port header is taken one cycle later, with CTRL of that cycle, as the
+  // slot timer checks of mtf_link_rx_event_chk take it.
+  logic [N_LANE-1:0] header_port;
+  logic [N_LANE-1:0] header_reg;
+  logic [  ID_W-1:0] header_id_reg[N_LANE];
+
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_header
+    assign header_port[lane] = s_axis_tvalid[lane] && s_axis_tready[lane] &&
+        s_axis_tdata[lane*LANE_DATA_W+BEAT_TYPE_LSB+:2] == BEAT_HEADER;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) header_reg <= '0;
+    else header_reg <= header_port;
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      header_id_reg[lane] <= s_axis_tdata[lane*LANE_DATA_W+HDR_EVENT_LSB+:ID_W];
+    end
+  end
+
+  // SLOT TIMER
+  // Phase 0 is the lock cycle and the centre of every later window. A lane
+  // joins with its first header of a window, and a further one is late.
+  logic locked;
+  int phase;
+  logic released;
+  logic hit_reg;
+  logic [N_LANE-1:0] seen;
+  int miss;
+  logic pending;
+  int since_release;
+  logic request;
+  logic in_window;
+  logic window_end;
+  logic lock_ready;
+  logic [N_LANE-1:0] joined;
+  logic hit;
+  logic release_now;
+
+  assign request = cfg_relock || !cfg_en;
+  assign in_window = locked && (phase >= EVENT_PERIOD - SKEW_MAX || phase <= SKEW_MAX);
+  assign window_end = locked && phase == SKEW_MAX;
+  assign lock_ready = !locked && cfg_en && (!released || since_release >= LOCK_WAIT);
+  assign joined = !cfg_en ? '0 : lock_ready ? header_reg : in_window ? header_reg & ~seen : '0;
+  assign hit = hit_reg || joined != '0;
+  assign release_now = window_end && hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked <= 1'b0;
+      phase <= 0;
+      released <= 1'b0;
+      hit_reg <= 1'b0;
+      seen <= '0;
+      miss <= 0;
+      pending <= 1'b0;
+      since_release <= 0;
+    end else begin
+      if (since_release < 255) since_release <= since_release + 1;
+
+      if (lock_ready && joined != '0) begin
+        locked <= 1'b1;
+        phase <= 1;
+        hit_reg <= 1'b1;
+        seen <= joined;
+        miss <= 0;
+        pending <= 1'b0;
+      end else if (locked) begin
+        phase <= phase == EVENT_PERIOD - 1 ? 0 : phase + 1;
+        if (window_end) begin
+          hit_reg <= 1'b0;
+          seen <= '0;
+          pending <= 1'b0;
+          miss <= hit ? 0 : miss + 1;
+          if (pending || request || (!hit && miss == MISS_UNLOCK - 1)) locked <= 1'b0;
+          if (hit) begin
+            released <= 1'b1;
+            since_release <= 1;
+          end
+        end else if (in_window) begin
+          hit_reg <= hit;
+          seen <= seen | joined;
+          pending <= pending || request;
+        end else if (request) begin
+          locked <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // HEADERS OF THE OPEN WINDOW
+  logic [N_LANE-1:0] has_reg;
+  logic [ID_W-1:0] id_reg[N_LANE];
+  logic [N_LANE-1:0] has;
+  logic [ID_W-1:0] id[N_LANE];
+
+  always_comb begin
+    has = has_reg | joined;
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      id[lane] = joined[lane] ? header_id_reg[lane] : id_reg[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || window_end) has_reg <= '0;
+    else has_reg <= has;
+    for (int lane = 0; lane < N_LANE; lane++) id_reg[lane] <= id[lane];
+  end
+
+  // VOTE
+  // Lanes are scanned upwards and only a larger group replaces the leader,
+  // so a tie goes to the group that holds the lowest lane.
+  int votes[N_LANE];
+  int best;
+  logic [ID_W-1:0] ref_id;
+  logic [N_LANE-1:0] differs;
+  logic tie;
+
+  always_comb begin
+    best = 0;
+    ref_id = '0;
+    tie = 1'b0;
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      votes[lane] = 0;
+      for (int other = 0; other < N_LANE; other++) begin
+        if (has[lane] && has[other] && id[other] == id[lane]) votes[lane] = votes[lane] + 1;
+      end
+    end
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      if (votes[lane] > best) begin
+        best   = votes[lane];
+        ref_id = id[lane];
+      end
+    end
+    for (int lane = 0; lane < N_LANE; lane++) begin
+      differs[lane] = has[lane] && id[lane] != ref_id;
+      if (differs[lane] && votes[lane] == best) tie = 1'b1;
+    end
+  end
+
+  // EXPECTED CLOSES
+  // Releases are at least one period apart and a close comes CLOSE_WAIT
+  // cycles after its release, so at most two records are pending.
+  logic [CLOSE_WAIT:1] release_hist;  // bit k: a release k cycles ago
+  logic [REC_W-1:0] rec_write;
+  logic [REC_W-1:0] rec_read;
+  logic [ID_W-1:0] rec_id[2**REC_W];
+  logic [N_LANE-1:0] rec_has[2**REC_W];
+  logic [N_LANE-1:0] rec_differs[2**REC_W];
+  logic [2**REC_W-1:0] rec_tie;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_hist <= '0;
+      rec_write <= '0;
+      rec_read <= '0;
+    end else begin
+      release_hist <= {release_hist[CLOSE_WAIT-1:1], release_now};
+      if (release_now) rec_write <= rec_write + 1'b1;
+      if (close_valid) rec_read <= rec_read + 1'b1;
+    end
+    if (release_now) begin
+      rec_id[rec_write] <= ref_id;
+      rec_has[rec_write] <= has;
+      rec_differs[rec_write] <= differs;
+      rec_tie[rec_write] <= tie;
+    end
+  end
+
+  logic [ID_W-1:0] expect_id;
+  logic [N_LANE-1:0] expect_has;
+  logic [N_LANE-1:0] expect_differs;
+  logic expect_tie;
+
+  assign expect_id = rec_id[rec_read];
+  assign expect_has = rec_has[rec_read];
+  assign expect_differs = rec_differs[rec_read];
+  assign expect_tie = rec_tie[rec_read];
+
+  // CLOSE
+  close_on_timer :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid == release_hist[CLOSE_WAIT])
+  else $error("close valid %b, expected %b from the releases", close_valid, !close_valid);
+
+  close_ids_vote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> {close_bunch_id, close_event_id} == expect_id)
+  else $error("close IDs %h, vote %h", {close_bunch_id, close_event_id}, expect_id);
+
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_flag
+    wire [LSTAT_W-1:0] code = close_status[lane*LSTAT_W+:LSTAT_W];
+
+    lane_missing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close_valid |-> (code == LSTAT_MISSING) == !expect_has[lane])
+    else $error("lane %0d status %0d, header in the window %b", lane, code, expect_has[lane]);
+
+    lane_mismatch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close_valid |-> (code == LSTAT_MISMATCH) == expect_differs[lane])
+    else $error("lane %0d status %0d, header differs %b", lane, code, expect_differs[lane]);
+  end
+
+  // VOTE COVER
+  c_lane0_outvoted :
+  cover property (@(posedge clk) disable iff (!rst_n) close_valid && expect_differs[0]);
+  c_tie_to_lane0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      close_valid && expect_tie && expect_has[0] && !expect_differs[0]);
+
+endmodule
+
+bind mtf_link_rx mtf_link_rx_vote_chk u_mtf_link_rx_vote_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .cfg_en        (cfg_en),
+    .cfg_relock    (cfg_relock),
+    .close_valid   (close_valid),
+    .close_status  (close_status),
+    .close_event_id(close_event_id),
+    .close_bunch_id(close_bunch_id)
+);
