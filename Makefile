@@ -634,8 +634,9 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
 # The proofs that took longest alone (make formal/<proof>) are listed first,
 # so that they start first under make -j.
-FORMAL_LONG := contract_mtf_out out_frames ht_readout_once contract_mtf_ht link_rx_relock \
-  kf_retire contract_mtf_stub_collect contract_mtf_link_rx event_once contract_mtf_stub_buf
+FORMAL_LONG := link_rx_vote contract_mtf_out out_frames ht_readout_once contract_mtf_ht \
+  link_rx_relock kf_retire contract_mtf_stub_collect contract_mtf_link_rx event_once \
+  contract_mtf_stub_buf
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_PROOFS := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 

@@ -234,7 +234,13 @@ Checks
   code ``MISSING``, a lane whose IDs differ must have ``MISMATCH``, and no
   other lane may have either code. The cover points ``c_lane0_outvoted``
   (``lane_id_mismatch``) and ``c_tie_to_lane0`` (``lane_id_tie``) show that
-  the cases reach a lost vote of lane 0 and a tie.
+  the cases reach a lost vote of lane 0 and a tie. The checker has been
+  run in these 15 cases, which pass with it (``make top/<case>``):
+  ``lane_id_mismatch``, ``lane_id_tie``, ``skew8``, ``skew9``,
+  ``crc_error``, ``missing_lane_phase``, ``late_lane_50``, ``lane_errors``,
+  ``lane_second_header``, ``lane_reserved_bits``, ``slot_unlock``,
+  ``relock_traffic``, ``en_traffic``, ``overlong_frame`` and
+  ``reset_mid_frame``.
 - Each case checks that its stimulus does what the case is about (for
   example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
   ``mixed_layers_stall``), so that a change of generator cannot leave a case
@@ -1782,7 +1788,9 @@ checkers, ``mtf_cover_chk`` on ``mtf_top`` and ``mtf_link_cover_chk`` on
 every ``mtf_link_lane``. The counts are those of the merged data, summed
 over the twelve lanes for the lane points. ``c_saturation`` is the cover
 point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``.
-Every point must be hit.
+``c_lane0_outvoted`` and ``c_tie_to_lane0`` are in ``mtf_link_rx_vote_chk``,
+and their counts come from the 15 lane cases run alone, not from the merged
+data. Every point must be hit.
 
 .. list-table::
    :header-rows: 1
@@ -1920,13 +1928,21 @@ Every point must be hit.
    * - ``c_close_truncated``
      - Lane status ``TRUNCATED`` at close
      - 14
+   * - ``c_lane0_outvoted``
+     - A close whose vote lane 0 lost with a header
+     - 1 (``lane_id_mismatch``)
+   * - ``c_tie_to_lane0``
+     - A close whose vote the group of lane 0 won on a tie
+     - 2 (``lane_id_tie``)
 
 Formal
 ------
 
 The formal proofs run SymbiYosys in the small configuration (``MTF_SMALL``:
 2 lanes of one layer each, a 4 x 8 array, 4 stubs per lane, 4 candidates and
-2 engines). Each proof has a wrapper, ``formal/<proof>_prop.sv``, that
+2 engines), except ``link_rx_vote``, which needs the 12 lanes of the default
+build and holds its wrapper in its ``.sby`` file. Each other proof has a
+wrapper, ``formal/<proof>_prop.sv``, that
 instantiates a unit or the whole ``mtf_top``, holds its inputs to the
 schedule of the specification and states the properties as clocked
 one-expression assertions, with helper registers for the history. The design
@@ -2020,6 +2036,23 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - abc pdr, prove
      - PASS
      - 4.1 min
+   * - ``link_rx_vote``
+     - ``mtf_link_rx`` at full size (12 lanes, without ``MTF_SMALL``) with
+       the cut of ``contract_mtf_link_rx``. Lanes 0 to 5 may send headers
+       with any IDs, lanes 6 to 11 send no header, and every other beat is
+       free. ``CTRL.EN`` is set, ``CTRL.RELOCK`` clear and reset only in
+       the first cycle. Task ``lanes6``: every close comes
+       ``L_IN + T_CLOSE - 1`` cycles after a window release of the
+       wrapper's slot timer and no close comes otherwise. It carries the IDs
+       of the vote, ``MISSING`` goes to exactly the lanes without a header
+       and ``MISMATCH`` to exactly those whose IDs differ from the vote.
+       Task ``cover`` reaches a close where lane 0 is outvoted, a tie that
+       the group of lane 0 wins and a tie without lane 0.
+     - smtbmc bitwuzla (``--nopresat``), bmc, depth 50 (``lanes6``),
+       cover, depth 50 (``cover``)
+     - PASS (both tasks)
+     - 11.6 min (``lanes6`` 11.6 min, ``cover`` 3.3 min, 14.4 and 3.2 min
+       of process time)
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -2565,6 +2598,39 @@ bmc3`` to 200 steps, and each fails it:
 
 These copies are not part of ``make formal``.
 
+Vote of the 12-lane unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/link_rx_vote.sby`` holds its wrapper, ``link_rx_vote_prop``, and
+reads the unit without ``MTF_SMALL``. The wrapper keeps the slot timer of
+``link_rx_relock`` and computes the vote as ``mtf_link_rx_vote_chk`` does.
+For each lane with a header in the window it counts the lanes whose headers
+carry the same event and bunch IDs. In a scan from lane 0 upwards only a
+larger count replaces the leader, and the group of the lowest lane wins a
+tie. The records of two released events can be pending, because a close
+comes 37 cycles after its release and releases are at least 36 apart.
+
+The unit elaborates with 2 or 12 lanes only, and lane 0 can lose the vote
+only with 12. A vote over all 12 lanes did not finish at the first close
+(see `Known failures and limits`_). With 6 lanes, a group of 4 can
+outvote lane 0, and groups of 3 and of 2 can tie. Two deliberate test bugs
+in copies of the wrapper (not of the RTL) show that the proof tells the
+vote from the rules it replaced:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Deliberate test bug in the wrapper
+     - Result
+   * - The first lane with a header gives the reference IDs
+     - ``close_ids_vote`` and ``lane_mismatch`` fail at step 47 (``lanes6``)
+   * - A tie goes to the group of the highest lane, with headers on lanes
+       0 to 3 and only the close checks kept
+     - ``close_ids_vote`` fails at step 47
+
+These copies are not part of ``make formal``.
+
 Depths
 ~~~~~~
 
@@ -2580,6 +2646,12 @@ output, including the reuse of the resource that the proof is about.
   minute each. The ``stall`` depth of 240 holds the first event's frame
   when ``tready`` stays high. With stalls it checks the framing of every
   beat up to that cycle.
+- ``link_rx_vote``: with reset in cycle 0 the first header can come in
+  cycle 1 and the wrapper sees it in cycle 2, which locks the timer. The
+  window ends in cycle 10 and its close is due in cycle 47. Depth 50 holds
+  the closes of every first window whose lock header comes in cycles 1 to
+  3, with any headers inside that window, second and late headers
+  included. It does not reach a second window, which would need depth 84.
 - ``event_once`` has no bounded task. Its vacuity run (see `Vacuity`_) is a
   ``bmc`` of 300 steps: the first lane header can come in cycle 9
   (``CTRL.EN`` is set in cycle 7 at the earliest), and its frame header
@@ -2863,10 +2935,19 @@ assumptions restart with the reset.
 Known failures and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The close IDs of ``mtf_link_rx`` are proven in the small configuration,
-  where lane 0 wins every vote (two lanes, the lower lane on a tie). With
-  12 lanes the close carries the majority IDs, and the bound checker
-  compares them with lane 0 only where every header of the window agrees.
+- The close IDs of ``mtf_link_rx`` are proven by induction only in the
+  small configuration, where lane 0 wins every vote (two lanes, the lower
+  lane on a tie). The vote of the 12-lane unit is bounded by
+  ``link_rx_vote``, which covers the first window only, with headers from
+  lanes 0 to 5 and a steady ``CTRL``. The unit takes no lane-count
+  parameter (``N_LANE`` comes from ``rtl/mtf_defs.vh``, 2 with
+  ``MTF_SMALL`` and 12 otherwise), so a smaller vote is obtained by keeping
+  the upper lanes free of headers. With headers on all 12 lanes the first
+  close (step 47) stayed undecided for 11 minutes with bitwuzla and 10 with
+  yices, and for 9 minutes with bitwuzla when every header carried one of
+  two ID pairs. In simulation ``mtf_link_rx_vote_chk`` is bound in every
+  case and checks the vote of every window at 12 lanes, unlock and relock
+  included.
 - ``event_once`` relocks the slot timer only after a reset. Between resets
   it keeps the timer locked (no ``CTRL.RELOCK``, ``CTRL.EN`` constant, a
   lane 0 header in every window, no late header). After power-up and after
