@@ -235,12 +235,21 @@ Checks
   other lane may have either code. The cover points ``c_lane0_outvoted``
   (``lane_id_mismatch``) and ``c_tie_to_lane0`` (``lane_id_tie``) show that
   the cases reach a lost vote of lane 0 and a tie. The checker has been
-  run in these 15 cases, which pass with it (``make top/<case>``):
-  ``lane_id_mismatch``, ``lane_id_tie``, ``skew8``, ``skew9``,
-  ``crc_error``, ``missing_lane_phase``, ``late_lane_50``, ``lane_errors``,
-  ``lane_second_header``, ``lane_reserved_bits``, ``slot_unlock``,
-  ``relock_traffic``, ``en_traffic``, ``overlong_frame`` and
-  ``reset_mid_frame``.
+  run in the following cases, which pass with it:
+
+  - ``make top/<case>`` for ``lane_id_mismatch``, ``lane_id_tie``,
+    ``skew8``, ``skew9``, ``crc_error``, ``missing_lane_phase``,
+    ``late_lane_50``, ``lane_errors``, ``lane_second_header``,
+    ``lane_reserved_bits``, ``slot_unlock``, ``relock_traffic``,
+    ``en_traffic``, ``overlong_frame``, ``back_to_back`` and
+    ``single_muon``,
+  - ``make top/<case>`` for ``reset_mid_frame``, ``reset_dp``,
+    ``reset_both``, ``reset_apb``, ``reset_dp_close``, ``reset_overlap``,
+    ``reset_dp_edges``, ``reset_both_edges``, ``reset_apb_mid_frame`` and
+    ``reset_dp_then_apb``,
+  - ``make top_small/<case>`` for ``small_full_load`` and
+    ``small_fit_load``.
+
 - Each case checks that its stimulus does what the case is about (for
   example, a CRC error in ``crc_error`` or 4-, 5- and 6-layer fits in
   ``mixed_layers_stall``), so that a change of generator cannot leave a case
@@ -1789,8 +1798,8 @@ every ``mtf_link_lane``. The counts are those of the merged data, summed
 over the twelve lanes for the lane points. ``c_saturation`` is the cover
 point of ``mtf_kf_cov_chk``, hit by ``kf_saturation`` and ``unit/kf``.
 ``c_lane0_outvoted`` and ``c_tie_to_lane0`` are in ``mtf_link_rx_vote_chk``,
-and their counts come from the 15 lane cases run alone, not from the merged
-data. Every point must be hit.
+and their counts are summed over the 26 full-size cases listed for it in
+`Checks`_, not taken from the merged data. Every point must be hit.
 
 .. list-table::
    :header-rows: 1
