@@ -279,29 +279,35 @@ the port budget of the layout tree.
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
   The histogram, peak and mask values and the trailer time under
   back-pressure are checked in simulation only.
+- The model gives zero `LIST_FULL_CNT`, `FIT_DROP_CNT` and `KF_SAT` in both
+  runs of `vtx_weights_runs`, so its exact check of them catches only a
+  count without a cause.
+- The vertex-field copy of `mtf_track_sel` is now one register per entry,
+  because synthesis at full size had inferred a 7,296-bit memory from the
+  array and refused it. The change rests on the unit bench, the vertex
+  cases and `formal/contract_mtf_track_sel`, which does not read the
+  fields. An equivalence run of the two forms at the small size
+  (Yosys `equiv_induct`) did not finish in 20 minutes.
 - The last `.ci/run` took 34 minutes, over the aim of half an hour, after
   the vertex and wide checks added two top-level bench builds, twelve unit
   benches and five proofs.
-- `vtx_weights_runs` loads no exact counts file, so its `LIST_FULL_CNT`,
-  `FIT_DROP_CNT` and `KF_SAT` are only bounded by the headers.
-- The wide build's fit figures are the model's (`make accuracy-wide`). The
-  RTL run on the same 10,000 muons (`make fit-accuracy-wide`) was started
-  and stopped unfinished to free the machine for CI.
-- The wide build's synthesis takes its define on the command line, because
-  `syn/config.mk` has no switch for it. The wide Hough array, stub format,
+- The wide build has been synthesized at full size only for
+  `mtf_ht_readout` and `mtf_kf_engine`. The wide Hough array, stub format,
   stub collection and Kalman glue have not been synthesized, the small wide
-  `mtf_ht` has not been laid out, and the full-size default `mtf_ht_array`
-  netlist was not proven unchanged (the small `mtf_ht` and the full-size
-  readout netlists are identical to those before the wide build).
-- No mutant rows have been drawn on the lines that only the wide build
-  has, because `dv/mutants/draw.py` draws by file, not by build.
-- The wide top-level cases are not merged into `make coverage`. The
-  wide-only lines count through the wide unit benches (`unit/ht_wide`,
-  `unit/kf_wide`, `unit/stub_fmt_wide`, `unit/regs_wide` and their small
-  variants). The edge-column cover point of `mtf_cover_chk` counts the
-  default build's `QPT` LSB.
-- `top_wide/fit_full_load` reuses the default generator, which draws q/pT
-  up to 0.3 c/GeV, so it loads only the central columns of the wide array.
+  `mtf_ht` (18,621 cells after synthesis, `make pnr/mtf_ht WIDE=1
+  PNR_STAGE=synth`) has not been laid out, and the full-size default
+  `mtf_ht_array` netlist was not proven unchanged by the wide build (the
+  small `mtf_ht` and the full-size readout netlists are identical to those
+  before it).
+- The mutant draws on the wide build's own lines hold no row in its control
+  logic. M38 counts as control only by the class rule's match on its target
+  name, and the one control line of those branches, the `KF_KR` clamp of
+  `mtf_kf`, was not drawn. M35 does not build and has left the table.
+- In `top_wide/fit_full_load` the events with tracks spread over all 64
+  columns send only the tracks within about 17 columns of the centre,
+  because the output keeps the 24 of highest pT. The fits further out are
+  checked through the counters only, and beat by beat only in the edge
+  events (columns 0 and 63).
 - The wide build clamps the r-phi measurement variance plus scattering at
   2^18 - 1, 37 % above the toy detector's largest sum. A detector with a
   larger sum would be clipped there.
@@ -314,13 +320,18 @@ the port budget of the layout tree.
   (+0.20 ns worst hold, `make pnr/mtf_stub_buf PNR_SIZE=full
   PNR_STAGE=cts`). It has not been placed after clock-tree synthesis or
   routed at full size.
-- The proofs of `.ci/run` have a wall-clock limit of 20 minutes each, and
-  on a machine loaded to about three times its cores `out_frames` and
-  `contract_mtf_out` reached it in one run, so such a run fails.
-  `ht_readout_once_wide` took 9.7 and 18.3 minutes in two runs under load.
-- The close IDs of `mtf_link_rx` are proven at the small size only, where
-  lane 0 wins every vote, and at 12 lanes the bound checker compares them
-  with lane 0 only where every header of the window agrees.
+- The proofs of `.ci/run` have a wall-clock limit of 20 minutes each. On a
+  machine loaded to about three times its cores `out_frames` and
+  `contract_mtf_out` once reached it. `contract_mtf_out` and
+  `ht_readout_once_wide` are now split into tasks that each take a few
+  minutes, while `out_frames` (about 3 minutes alone, no faster engine found)
+  and `link_rx_vote` (11.6 minutes at a load of 18) remain the ones at risk.
+- The close IDs and `MISSING` and `MISMATCH` flags of `mtf_link_rx` are
+  checked against the vote of every window at 12 lanes in simulation
+  (`mtf_link_rx_vote_chk`), but proven at 12 lanes only for the first
+  window, with headers on lanes 0 to 5 and `CTRL` held (`make
+  formal/link_rx_vote`, depth 50). With headers on all 12 lanes the first
+  close stayed undecided after 11 minutes.
 - Between resets `event_once` keeps the slot timer locked. The starts of
   `mtf_link_rx` under unlock and relock are proven on the unit alone
   (`make formal/link_rx_relock`), whose timer takes from the RTL that a
