@@ -161,6 +161,14 @@ export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 endif
 
+# mtf_rz_filter with its sixteen seeds as shells: at 28 % its layout under
+# the port budget of constraint.sdc stopped in global routing with
+# congestion (GRT-0116), after hold repair had buffered its 5,117 ports, so
+# its core is larger.
+ifeq ($(DESIGN_NICKNAME),mtf_rz_filter)
+export CORE_UTILIZATION = 22
+endif
+
 # mtf_kf_update is the wiring between its stages, 3,936 cells and 7,182
 # ports, so its die is set by the pins rather than by the cells.
 ifeq ($(DESIGN_NICKNAME),mtf_kf_update)
