@@ -377,9 +377,14 @@ that gave up where a hold repair reached its buffer cap. They passed, so no
 repair reached the cap, and the later script with its repair rounds would
 have made the same layout. ``mtf_kf_layer_ram`` ran on a tree that differed
 from ``419467d`` only in the ``mtf_kf_update`` block of ``syn/config.mk``.
-The layouts made on the earlier budget are not carried over. The run of
-``mtf_regs`` was held stopped for about an hour and that of ``mtf_stub_buf``
-for about 15 minutes while CI ran, and their times include that.
+Commits ``d5db7ac`` and ``b5bf403`` differ in the default build's RTL only
+in ``mtf_track_sel``, ``mtf_out``, ``mtf_regs`` and the new ``mtf_z0_hist``,
+which ran on ``b5bf403``, and in generate branches that only the wide build
+takes. Their layout scripts differ only in the ``WIDE`` switch and in the
+core of ``mtf_rz_filter``, which stopped in global routing with congestion
+(GRT-0116) at 28 % utilization and passed at 22 %. ``mtf_kf`` stopped the
+same way at both. The layouts made on the earlier budget are not carried
+over.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

@@ -161,11 +161,11 @@ export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 endif
 
-# The two parents with their children as shells: at 28 % their layouts
-# under the port budget of constraint.sdc stopped in global routing with
-# congestion (GRT-0116), after hold repair had buffered their ports, so
-# their cores are larger.
-ifneq ($(filter mtf_rz_filter mtf_kf,$(DESIGN_NICKNAME)),)
+# mtf_rz_filter with its sixteen seeds as shells: at 28 % its layout under
+# the port budget of constraint.sdc stopped in global routing with
+# congestion (GRT-0116), after hold repair had buffered its 5,117 ports, so
+# its core is larger.
+ifeq ($(DESIGN_NICKNAME),mtf_rz_filter)
 export CORE_UTILIZATION = 22
 endif
 

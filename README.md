@@ -82,13 +82,10 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of this tree before the last changes
-to `dv/coverage.vlt`, `README.md` and `doc/`, printed `224 passed, 1
-failed` with no known failures in 34 minutes (2,015 s, eight jobs, beside
-one layout at a lower priority), against the aim of half an hour
-(`doc/verification.rst`, Continuous integration). The failure was
-`coverage/exclusions`, whose `mtf_regs.v` lines had moved by one. With the
-lines corrected, `make coverage COV_RERUN=0` on that run's data passed. The
+issues. The last run, on a clean clone of `a2cc140`, printed `228 passed, 1
+failed` in 52 minutes (3,125 s, beside six layouts and two synthesis runs),
+against the aim of half an hour (`doc/verification.rst`, Continuous
+integration). The failure was `formal/link_rx_vote`, now a known failure. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make vertex`,
 `make synth`, `make area/<unit>`, `make pnr`, `make gate` and
@@ -113,7 +110,7 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.8 % of lines (2,967 of 2,973), 98.6 % of branches (769 of 780), 55 of 55 cover points hit | at least 90 % each | `make coverage` on the data of the last `.ci/run` |
+| Line and branch coverage of `rtl/` over `make test` | 99.9 % of lines (2,970 of 2,972), 99.0 % of branches (772 of 780), 55 of 55 cover points hit | at least 90 % each | `make coverage` with the wide cases (`doc/verification.rst`, Coverage) |
 
 How the accuracy runs were made is in `doc/verification.rst` (Running), and
 the coverage of each unit and the points that no test reaches are in its
@@ -209,17 +206,16 @@ has not finished (Known issues).
 
 `make pnr` lays out every unit at the small configuration, with
 `mtf_rz_filter` and `mtf_kf` in pieces. Every run below used the port
-budget of `syn/constraint.sdc` from commit `3e68cd2` on: an input changes
-no earlier than 0.2 ns after the clock, and an output stays stable for
-0.2 ns after it. Release 1.0 is to be commit `d5db7ac`, the tree of these
-layouts. The Commit column gives the commit whose RTL and scripts each run
-used. The pass criteria, what differs between the two commits and the run
-times are in `doc/implementation.rst` (Layout).
+budget of `syn/constraint.sdc`: an input changes no earlier than 0.2 ns
+after the clock, and an output stays stable for 0.2 ns after it. The Commit
+column gives the commit whose RTL and scripts each run used. The units that
+the vertex path changed and `mtf_rz_filter`, whose core was enlarged, ran
+on `b5bf403`. The pass criteria, what differs between the commits and the
+run times are in `doc/implementation.rst` (Layout).
 
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | `mtf_link_rx` | 9,806 | 210,637 | 753 x 753 um | +2.96 / +4.49 ns | +0.48 / +0.19 ns | 9,845 nets, 0 DRC | pass, 30 min | `d5db7ac` | `make pnr/mtf_link_rx` |
-| `mtf_regs` | 8,554 | 134,433 | 614 x 614 um | +3.09 / +4.22 ns | +0.47 / +0.19 ns | 8,689 nets, 0 DRC | pass, 128 min | `d5db7ac` | `make pnr/mtf_regs` |
 | `mtf_stub_buf` | 10,044 | 215,070 | 763 x 763 um | +4.21 / +6.97 ns | +0.46 / +0.19 ns | 10,135 nets, 0 DRC | pass, 24 min | `d5db7ac` | `make pnr/mtf_stub_buf` |
 | `mtf_kf_meta_ram` | 3,593 | 66,026 | 503 x 503 um | +5.97 / +7.70 ns | +0.40 / +0.18 ns | 3,603 nets, 0 DRC | pass, 8 min | `419467d` | `make pnr/mtf_kf_meta_ram` |
 | `mtf_kf_layer_ram` | 7,820 | 143,780 | 715 x 715 um | +4.98 / +7.26 ns | +0.48 / +0.20 ns | 7,843 nets, 0 DRC | pass, 74 min | `419467d` | `make pnr/mtf_kf_layer_ram` |
@@ -227,9 +223,26 @@ times are in `doc/implementation.rst` (Layout).
 | `mtf_kf_prep` | 9,292 | 121,051 | 655 x 655 um | +1.77 / +6.00 ns | +0.38 / +0.16 ns | 9,742 nets, 0 DRC | pass, 54 min | `d5db7ac` | `make pnr/mtf_kf_prep` |
 | `mtf_kf_view_residual` | 9,806 | 149,389 | 676 x 676 um | +1.11 / +5.70 ns | +0.31 / +0.14 ns | 10,137 nets, 0 DRC | pass, 22 min | `d5db7ac` | `make pnr/mtf_kf_view_residual` |
 | `mtf_kf_update` | 5,310 | 75,733 | 1,200 x 1,200 um | +3.62 / +4.41 ns | +0.09 / +0.04 ns | 7,333 nets, 0 DRC | pass, 25 min | `d5db7ac` | `make pnr/mtf_kf_update` |
+| `mtf_kf_x_ram` | 11,669 | 214,825 | 868 x 868 um | +4.76 / +7.20 ns | +0.48 / +0.20 ns | 11,685 nets, 0 DRC | pass, 20 min | `d5db7ac` | `make pnr/mtf_kf_x_ram` |
+| `mtf_stub_collect` | 24,779 | 434,014 | 1,023 x 1,023 um | +3.19 / +6.53 ns | +0.44 / +0.18 ns | 25,130 nets, 0 DRC | pass, 49 min | `d5db7ac` | `make pnr/mtf_stub_collect` |
+| `mtf_kf_view_product` | 22,944 | 260,762 | 1,097 x 1,097 um | +0.69 / +5.54 ns | +0.47 / +0.18 ns | 23,042 nets, 0 DRC | pass, 53 min | `d5db7ac` | `make pnr/mtf_kf_view_product` |
+| `mtf_kf_p_ram` | 22,245 | 411,644 | 1,176 x 1,176 um | +2.76 / +6.36 ns | +0.48 / +0.20 ns | 22,209 nets, 0 DRC | pass, 35 min | `d5db7ac` | `make pnr/mtf_kf_p_ram` |
+| `mtf_kf_view_numerator` | 13,799 | 167,761 | 774 x 774 um | +0.57 / +5.45 ns | +0.46 / +0.19 ns | 14,145 nets, 0 DRC | pass, 32 min | `d5db7ac` | `make pnr/mtf_kf_view_numerator` |
+| `mtf_rz_seed` | 9,975 | 113,572 | 669 x 669 um | +1.08 / +5.78 ns | +0.42 / +0.16 ns | 10,143 nets, 0 DRC | pass, 29 min | `d5db7ac` | `make pnr/mtf_rz_seed` |
+| `mtf_kf_engine` | 16,210 | 183,247 | 779 x 779 um | +0.86 / +3.58 ns | +0.43 / +0.17 ns | 17,327 nets, 0 DRC | pass, 37 min | `d5db7ac` | `make pnr/mtf_kf_engine` |
+| `mtf_kf_view_numerator_rz` | 13,757 | 166,827 | 777 x 777 um | +1.00 / +5.72 ns | +0.47 / +0.19 ns | 14,099 nets, 0 DRC | pass, 37 min | `d5db7ac` | `make pnr/mtf_kf_view_numerator_rz` |
+| `mtf_kf_view_product_rz` | 22,830 | 259,842 | 1,094 x 1,094 um | +0.46 / +5.43 ns | +0.43 / +0.17 ns | 22,913 nets, 0 DRC | pass, 60 min | `d5db7ac` | `make pnr/mtf_kf_view_product_rz` |
+| `mtf_ht` | 14,924 | 213,406 | 852 x 852 um | +1.83 / +6.08 ns | +0.46 / +0.18 ns | 15,001 nets, 0 DRC | pass, 32 min | `d5db7ac` | `make pnr/mtf_ht` |
+| `mtf_kf_view_state` | 15,645 | 183,271 | 843 x 843 um | +0.56 / +5.55 ns | +0.50 / +0.20 ns | 15,959 nets, 0 DRC | pass, 46 min | `d5db7ac` | `make pnr/mtf_kf_view_state` |
+| `mtf_kf_view_gain` | 26,305 | 305,153 | 1,161 x 1,161 um | +0.56 / +5.50 ns | +0.33 / +0.14 ns | 26,520 nets, 0 DRC | pass, 46 min | `d5db7ac` | `make pnr/mtf_kf_view_gain` |
+| `mtf_out` | 13,674 | 287,243 | 880 x 880 um | +3.67 / +4.57 ns | +0.47 / +0.20 ns | 13,798 nets, 0 DRC | pass, 33 min | `b5bf403` | `make pnr/mtf_out` |
+| `mtf_regs` | 10,703 | 168,097 | 674 x 674 um | +2.67 / +4.10 ns | +0.45 / +0.20 ns | 10,803 nets, 0 DRC | pass, 36 min | `b5bf403` | `make pnr/mtf_regs` |
+| `mtf_rz_filter` | 40,960 | 681,899 | 1,510 x 1,510 um | +1.77 / +4.39 ns | +0.33 / +0.15 ns | 41,912 nets, 0 DRC | pass, 69 min | `b5bf403` | `make pnr/mtf_rz_filter` |
+| `mtf_track_sel` | 38,496 | 628,334 | 1,318 x 1,318 um | +1.31 / +5.77 ns | +0.46 / +0.19 ns | 38,449 nets, 0 DRC | pass, 103 min | `b5bf403` | `make pnr/mtf_track_sel` |
 
-Not yet run on this port budget: `mtf_out`, `mtf_ht`, `mtf_stub_collect`, `mtf_stub_fmt`, `mtf_rz_filter`, `mtf_rz_seed`, `mtf_kf_engine`, `mtf_kf_x_ram`, `mtf_kf_view_product`, `mtf_kf_view_numerator`, `mtf_kf_view_product_rz`, `mtf_kf_view_numerator_rz`, `mtf_kf_view_gain`, `mtf_kf_view_state`, `mtf_kf_p_ram`, `mtf_kf`, `mtf_track_sel`. Their layouts on the
-earlier budget are not carried over.
+Not passed on this port budget: `mtf_stub_fmt`, `mtf_kf`, `mtf_z0_hist`
+and the wide `mtf_ht` (Known issues). Layouts on the earlier budget are
+not carried over.
 
 Cells after synthesis of each piece are from `make pnr/<piece>
 PNR_STAGE=synth`, with the children of a parent as port shells
@@ -257,23 +270,26 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of the layout tree.
 
-- `make pnr` has not passed on the port budget of the layout tree. Nine of
-  its 26 runs have passed. The run of `mtf_stub_fmt` had not finished when
-  this tree was written, and the other 16 have not been started on this
-  budget (Layout). `mtf_stub_fmt`, with
-  its tiles where `place_macro` puts them, reached 0 violations in its
-  first detailed route (64 iterations, about two hours) and was routing
-  again after antenna repair, at 4 violations (`make pnr/mtf_stub_fmt`).
-- The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) was
-  started on the layout tree and had not finished when this tree was
-  written. It had built the models of `mtf_link_rx`, `mtf_stub_fmt`,
-  `mtf_stub_buf`, `mtf_ht` and `mtf_stub_collect`. The small-size join in
-  the timing table predates the port budget and the vertex path.
-- The vertex path is not yet through the implementation flow:
-  `mtf_track_sel`, `mtf_out` and `mtf_regs` have not been synthesized since
-  it was added, `mtf_z0_hist` has no layout and no timing model in a join,
-  and the layouts of the three changed units have not been run on their
-  new RTL.
+- `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
+  `mtf_stub_fmt`, with its tiles where `place_macro` puts them, reached 0
+  violations in its first detailed route and, after antenna repair of 33
+  nets, was still routing at 4 to 27 violations after 58 iterations when
+  this tree was written (`make pnr/mtf_stub_fmt` on `d5db7ac`). `mtf_kf`
+  stopped in global routing with congestion (GRT-0116) at 28 % utilization
+  and again at 22 % (`make pnr/mtf_kf`). The wide `mtf_ht` (`make
+  pnr/mtf_ht WIDE=1`) was in detailed routing, and `mtf_z0_hist` (109,240
+  cells after synthesis, 57,357 of them buffers) has not been run.
+- The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
+  not been run on this budget. The small join with the vertex path passed
+  (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`), and its figures are
+  not yet in the timing table.
+- `mtf_track_sel`, `mtf_out` and `mtf_regs` have not been synthesized at
+  full size since the vertex path was added (the table gives the earlier
+  rows), and `mtf_z0_hist` has no full-size timing model in a join.
+- The proof `formal/link_rx_vote` ran past its 20-minute limit in the last
+  `.ci/run`, where it took its turn beside the other proofs, six layouts
+  and two synthesis runs. Alone at a load of 18 it took 11.6 minutes. It is
+  listed in `KNOWN_FAIL`.
 - The proofs of the vertex path cover its event markers, record timing and
   order (`formal/contract_mtf_z0_hist`, `formal/event_once`) and the
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
@@ -288,7 +304,7 @@ the port budget of the layout tree.
   cases and `formal/contract_mtf_track_sel`, which does not read the
   fields. An equivalence run of the two forms at the small size
   (Yosys `equiv_induct`) did not finish in 20 minutes.
-- The last `.ci/run` took 34 minutes, over the aim of half an hour, after
+- The last `.ci/run` took 52 minutes on a loaded machine, over the aim of half an hour, after
   the vertex and wide checks added two top-level bench builds, twelve unit
   benches and five proofs.
 - The wide build has been synthesized at full size only for
