@@ -99,6 +99,12 @@ export MAX_ROUTING_LAYER = TopMetal1
 # (s_raw_stub to a macro write enable) went from +1.15 ns after clock-tree
 # synthesis to -0.01 ns once global routing had added its antenna jumpers.
 export SETUP_SLACK_MARGIN = 0.5
+
+# After its first detailed route at 0 violations, the router's antenna
+# repair added diodes on 33 nets and the re-route then stayed at 4 to 27
+# violations for 58 iterations. The diodes of global routing get a larger
+# margin here so that the router has none left to add.
+export MTF_ANTENNA_MARGIN = 60
 else ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_stub_buf-full)
 # LANE RAMS
 # Each lane's five 256x16 tiles form one row of macro_rows.tcl, so the core
@@ -171,6 +177,17 @@ endif
 
 # mtf_kf_update is the wiring between its stages, 3,936 cells and 7,182
 # ports, so its die is set by the pins rather than by the cells.
+# mtf_kf with its engines, preparation and reciprocal as shells stopped in
+# global routing with congestion (GRT-0116) at 28 % and at 22 %, because the
+# placer still packs its glue to the piece density. Its cells are spread
+# over a die set by hand at a lower density.
+ifeq ($(DESIGN_NICKNAME),mtf_kf)
+export DIE_AREA = 0 0 1500 1500
+export CORE_AREA = 20 20 1480 1480
+export CORE_UTILIZATION =
+export PLACE_DENSITY = 0.30
+endif
+
 ifeq ($(DESIGN_NICKNAME),mtf_kf_update)
 export DIE_AREA = 0 0 1200 1200
 export CORE_AREA = 20 20 1180 1180
