@@ -694,6 +694,52 @@ formal/%:
 formal-none:
 	@echo "FAIL formal (no formal/*.sby)"; exit 1
 
+# ONE-OFF EQUIVALENCE
+# formal/track_sel_fields_once.eqy compares rtl/mtf_track_sel.v with its form
+# before the vertex fields became one register per entry (the parent of
+# 5e7887b), at the small size. These targets stay out of the formal list and
+# of CI because the gold is a past commit's file: any later change of the unit
+# would rightly fail the comparison, and a shallow clone lacks the commit.
+# The fault target plants a deliberate test bug in a copy of the file (the
+# last write port no longer reaches the field copy) and passes only when eqy
+# finds a partition not equivalent.
+ONCE_RUN := build/formal_once
+ONCE_MEMORY ?= 6000000
+FIELDS_BASE := 5e7887b^
+FIELDS_FAULT := s/port < N_COMB; port = port + 1/port < N_COMB - 1; port = port + 1/
+
+.PHONY: formal-once/track_sel_fields formal-once/track_sel_fields_fault
+
+# $(call fields_eqy,name,command that writes $$run/gate/mtf_track_sel.v)
+# leaves the exit code of eqy in rc and its log in $$log.
+define fields_eqy
+run=$(ONCE_RUN)/$(1); log=$$run/eqy.log; rm -rf $$run; mkdir -p $$run/gold $$run/gate; \
+if ! git show $(FIELDS_BASE):rtl/mtf_track_sel.v > $$run/gold/mtf_track_sel.v 2> $$log; then \
+  echo "FAIL formal-once/$(1) (no $(FIELDS_BASE) in this clone, see $$log)"; exit 1; fi; \
+$(2); \
+rc=0; (cd $$run && ulimit -v $(ONCE_MEMORY) && timeout $(FORMAL_TIMEOUT) eqy -j 2 -f -d eqy \
+  ../../../formal/track_sel_fields_once.eqy) >> $$log 2>&1 || rc=$$?
+endef
+
+formal-once/track_sel_fields:
+	@$(call fields_eqy,track_sel_fields,cp rtl/mtf_track_sel.v $$run/gate/); \
+	if [ $$rc -eq 0 ] && grep -q 'Successfully proved designs equivalent' $$log; then \
+	  echo "PASS formal-once/track_sel_fields ($$(grep -c 'Successfully proved equivalence of partition' $$log) partitions)"; \
+	  exit 0; fi; \
+	if [ $$rc -eq 124 ]; then why="timeout after $(FORMAL_TIMEOUT) s"; else why="exit $$rc"; fi; \
+	echo "FAIL formal-once/track_sel_fields ($$why, see $$log)"; \
+	grep -m 5 -E 'Could not prove|ERROR' $$log | sed 's/^/  /'; exit 1
+
+formal-once/track_sel_fields_fault:
+	@$(call fields_eqy,track_sel_fields_fault,sed -e '$(FIELDS_FAULT)' rtl/mtf_track_sel.v > $$run/gate/mtf_track_sel.v; \
+	  if [ "$$(diff rtl/mtf_track_sel.v $$run/gate/mtf_track_sel.v | grep -c '^>')" != 1 ]; then \
+	    echo "FAIL formal-once/track_sel_fields_fault (fault not planted on exactly one line)"; exit 1; fi); \
+	caught=$$(sed -n "s/.*Could not prove equivalence of partition '\([^']*\)'.*partitions not equivalent.*/\1/p" $$log | sort -u | grep -c .); \
+	if [ $$rc -eq 2 ] && [ "$$caught" -gt 0 ]; then \
+	  echo "PASS formal-once/track_sel_fields_fault ($$caught partitions not equivalent, see $$log)"; exit 0; fi; \
+	if [ $$rc -eq 124 ]; then why="timeout after $(FORMAL_TIMEOUT) s"; else why="exit $$rc"; fi; \
+	echo "FAIL formal-once/track_sel_fields_fault (not caught, $$why, see $$log)"; exit 1
+
 # WIDE BUILD TARGETS
 # Outside CI, with MTF_WIDE=1 for the model. accuracy-wide is the model alone
 # as above, on muons from 1.5 to 100 GeV/c. fit-accuracy-wide and

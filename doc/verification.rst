@@ -2683,6 +2683,59 @@ of ``mtf_out`` and ``mtf_track_sel`` (``a_trailer_not_early``,
 ``a_vertex_into_record``, ``a_vertex_tag_order``, ``a_trailer_has_vertex``,
 ``a_vtx_z0`` and its neighbours). No proof covers them.
 
+Vertex fields against their array form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit ``5e7887b`` made every entry of the vertex-field copy in
+``mtf_track_sel`` a register of its own, where it had been an array of
+``N_SET`` by ``N_FIT`` entries, because synthesis at full size inferred a
+memory of 7,296 bits from the array. ``formal/track_sel_fields_once.eqy``
+proves the two forms equivalent at the small size (``MTF_SMALL``). The gold
+is ``rtl/mtf_track_sel.v`` of the parent of that commit and the gate is the
+current file. The RAM, comparison, rank and popcount modules have not
+changed since that parent, so they are the same black boxes on both sides.
+
+Slang flattens the array with element ``[0][0]`` at the top. The gold
+script therefore lays the 24 entries in reverse order onto a vector named
+``vtx_field``, as the gate's flat vector of the entry registers is named,
+and eqy matches the two. Each entry is then a partition of its own, and
+the field read of each vertex lane is another.
+
+We use the ``sby`` strategy of eqy. Its ``sat`` strategy proved a register
+equal to its own inverse (``q <= d`` against ``q <= ~d``) with the installed
+Yosys and eqy. It sets the initial state undefined and the gate's flops
+(``$anyinit``) defined at once, so its base case has no model when a gate
+partition holds a flop, and a difference in a register can at most leave
+the induction undecided.
+
+The deliberate test bug is a one-line change in a copy of the current
+file: the write loop of the field copy stops before the last port
+(``port < N_COMB - 1``), so a fit written through the last port never
+reaches the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 28 16
+
+   * - Check
+     - Engine
+     - Result
+     - Run time
+   * - ``make formal-once/track_sel_fields``
+     - eqy ``sby``, smtbmc yices, depth 5
+     - 168 of 168 partitions proven
+     - 185 to 209 s
+   * - ``make formal-once/track_sel_fields_fault`` (deliberate test bug)
+     - eqy ``sby``, smtbmc yices, depth 5
+     - 24 of 168 partitions not equivalent, one per entry, each failing at
+       step 1 of the base case
+     - 132 to 200 s
+
+The run times are eqy's own, from three runs of each target with 2 jobs
+on a machine at a load of about 20. The two targets are not part of
+``make formal`` or of CI, because the gold is a past commit's file that any
+later change of the unit would part from. The full size was not run.
+
 Slot timer with unlock
 ~~~~~~~~~~~~~~~~~~~~~~
 

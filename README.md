@@ -300,10 +300,9 @@ the port budget of the layout tree.
   count without a cause.
 - The vertex-field copy of `mtf_track_sel` is now one register per entry,
   because synthesis at full size had inferred a 7,296-bit memory from the
-  array and refused it. The change rests on the unit bench, the vertex
-  cases and `formal/contract_mtf_track_sel`, which does not read the
-  fields. An equivalence run of the two forms at the small size
-  (Yosys `equiv_induct`) did not finish in 20 minutes.
+  array and refused it. Its equivalence with the array form is proven at
+  the small size only (`make formal-once/track_sel_fields`, outside CI).
+  At full size the change rests on the unit bench and the vertex cases.
 - The last `.ci/run` took 52 minutes on a loaded machine, over the aim of half an hour, after
   the vertex and wide checks added two top-level bench builds, twelve unit
   benches and five proofs.
