@@ -3209,7 +3209,7 @@ Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
 killed (M14 by ``relock_traffic``), M01, M03, M30, M24 and M11 are proven
-equivalent (M03 and M24 in the small configuration only, M11 while
+equivalent (M24 in the small configuration only, M11 while
 ``S >= V - 3`` holds in every update, below), and M28 is waived with its
 reason in the table.
 
@@ -3266,16 +3266,71 @@ invariants that make the proof inductive, in every cycle after the first:
 - the page selects of a stage are equal, or the stage holds no event marker
   and no active lane.
 
-The relation is inductive in one step (a trial of depth 1 passed in both
-configurations), and both proof tasks run k-induction of depth 2. The equivalence holds at the boundary of ``mtf_ht_array`` itself,
-so ``mtf_ht`` was not needed. Three cover points show that the selects of the
-last stage differ after a reset, that the first event after that reset then
-votes into the stage, and that a read returns set cells. We checked that the
+The relation is inductive in one step (a trial of depth 1 passed in the
+small configuration). The equivalence holds at the boundary of ``mtf_ht_array``
+itself, so ``mtf_ht`` was not needed. Three cover points show that the
+selects of a stage differ after a reset, that the first event after that
+reset then votes into the stage, and that a read returns set cells. The
+third can be met by cells of the arbitrary start state. We checked that the
 invariants carry the proof. Without the second choice of the last one the
 base case fails one cycle after the reset, and with an idle stage defined by
 the event marker alone the induction step fails on the cells. Without the
 shared start state the outputs differ in the first cycle, and with M02
 planted in the gate instead of M03 the proof fails as well.
+
+In the small configuration the ``small`` task proves the whole miter at once
+by k-induction of depth 2. At full size (16 column pairs, 49,152 cells in
+each copy) no attempt on the whole miter decided the induction step, so the
+``full`` tasks prove it in parts. The miter's ``PART`` parameter selects the
+part that a task proves:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 26
+
+   * - ``PART``
+     - Asserted
+     - Assumed in every cycle after the first
+     - Registers cut to free values
+   * - 0
+     - Input register
+     - Nothing
+     - None
+   * - k + 1 (k = 0 to 15)
+     - Invariants of stage k
+     - Input register (k = 0) or stage k - 1
+     - The assumed part, in both copies
+   * - 17
+     - The five outputs
+     - Every other part
+     - Every register of both copies
+
+A task also assumes the shared start state of the parts that it asserts or
+assumes, and of no other part. An assumed part is the conjunction of the
+assertions of the task that proves it. The stages behind a proven stage, and
+the logic in front of a cut stage, drive nothing that the task checks and are
+removed, so a stage task holds one stage of each copy and the free registers
+of the stage that feeds it.
+
+The split is sound for two reasons:
+
+- A register cut to a free value (``cutpoint``) may take any value in every
+  cycle, so every trace of the miter is also a trace of the cut model. An
+  assertion proven on the cut model under its assumptions therefore holds
+  on the miter under the same assumptions.
+- The assumptions form a chain from the input register, which assumes only
+  the reset and the shared start state, up to the outputs. No part assumes
+  itself or a later part, so the argument is not circular. On every trace
+  of the miter the input task gives the assumption of stage 0, stage 0 that
+  of stage 1, and so on, until the outputs task has every assumption met.
+
+Each part is inductive in one step, so the ``full`` tasks run k-induction of
+depth 1 with smtbmc and bitwuzla. The ``full_cover`` task reaches the three
+cover points in the task of the last stage, where stage 14 is free, which
+shows that its assumptions do not keep an event out of the stage. As a
+check that the parts can fail, the tasks of stages 0 and 15 were run from a
+copy of ``M03.sby`` that reads the gate of M02 instead, at depth 4. Both
+fail in the base case, at the cells of the stage in the second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -3291,42 +3346,58 @@ planted in the gate instead of M03 the proof fails as well.
        8 bins)
      - smtbmc yices, prove, k-induction depth 2
      - PASS
-     - 6 s
+     - 3 s
    * - ``M03``, ``cover``
      - The three cover points in ``MTF_SMALL``
      - smtbmc yices, cover, depth 8
      - PASS
-     - 3 s
+     - 1 s
+   * - ``M03``, ``full_input``
+     - Input register at full size
+     - smtbmc bitwuzla, prove, k-induction depth 1
+     - PASS
+     - 2 s
+   * - ``M03``, ``full_stage0`` to ``full_stage15``
+     - Invariants of one stage at full size
+     - smtbmc bitwuzla, prove, k-induction depth 1
+     - PASS
+     - 26 to 47 s each
+   * - ``M03``, ``full_outputs``
+     - The five outputs at full size
+     - smtbmc bitwuzla, prove, k-induction depth 1
+     - PASS
+     - 170 s
+   * - ``M03``, ``full_cover``
+     - The three cover points in the task of stage 15
+     - smtbmc bitwuzla, cover, depth 5
+     - PASS
+     - 8 s
 
-The run times are those that SBY reports in one run of ``make
-mutants/sby/M03`` with the tasks side by side, under a load average of
-about 22. The target took 18 s of wall time.
+The run times are those of the engines, from the start of a task's engine to
+the end of the task, in one run of ``make mutants/sby/M03 MUTANT_JOBS=2``
+under a load average of about 21. The target took 652 s of wall time, which
+includes the Yosys runs that build the model of each of the 21 tasks. Each
+task stayed within the 6 GB limit of ``MUTANT_EQY_MEMORY``.
 
-The full-size module is not proven. Its 16 column pairs hold 49,152 cells in
-each copy, and no attempt decided the induction step. Each ran under a load
-average of 20 to 25:
+Before the split, the whole miter at full size was tried as follows, each
+time under a load average of 20 to 25, and none decided the induction step:
 
-- The same miter at full size. Neither the base case nor the induction step
-  had finished with yices after 9 minutes.
+- The whole miter at depth 2. Neither the base case nor the induction step
+  had finished with yices after 9 minutes. At depth 1 the induction step
+  had not finished with bitwuzla after 5 minutes.
 - The registers that the two copies share merged by ``opt -full``, which is
-  sound with a shared start state. With yices again neither step finished in
-  9 minutes. bitwuzla passed the base case in 10 s, and its induction step
-  had not finished after 5 minutes, nor after 23 minutes in a second run,
-  which is past the 20-minute limit of a proof in CI.
+  sound with a shared start state. With yices neither step finished in 9
+  minutes. bitwuzla passed the base case in 10 s, and its induction step
+  had not finished after 5 minutes, nor after 23 minutes in a second run.
 - In addition the votes cut to free values that are zero for an inactive
   lane, which leaves 1,493 cells. bitwuzla passed the base case in 90 s,
   and its induction step had not finished after 8 minutes. yices finished
   neither step in 5 minutes.
 
-The time grows quickly with the array. A task with ``MTF_WIDE`` added (4
-column pairs) passed in 16 s on the array of one column pair per stage. The
-wide array now holds two column pairs per stage, whose registers the miter
-does not name, so that task was removed and the wide array is not proven.
-The argument itself does not depend on the size. The invariants are
-written over the module's generate loops and are the same at every size. A
-cell's update depends only on the event marker and the select of its stage
-and on the active bit of its lane, so the number of lanes and bins does not
-enter it.
+The wide array (``MTF_WIDE``) is not proven. It holds two column pairs per
+stage, whose registers the miter does not name. A task with ``MTF_WIDE``
+added passed in 16 s when the wide array still held one column pair per
+stage, and was removed when that changed.
 
 M11 (``shift_clamp`` of ``rtl/mtf_kf_update_func.vh``, sign of the clamp
 when a left shift overflows) survives every test. ``unit/kf`` with its

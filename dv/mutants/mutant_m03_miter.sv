@@ -14,9 +14,21 @@ module mutant_m03_miter (
 
   `include "mtf_defs.vh"
 
+  parameter integer PART = -1;  // -1 proves every part in one task
+
   localparam integer N_COL_PAIR = N_COL / 2;
   localparam integer PAIR_W = COL_W - 1;
   localparam integer COLUMN_W = N_LANE * N_BIN;
+
+  // PARTS
+  // A split proof proves one part a task and assumes the part that feeds it, whose registers
+  // the task cuts to free values. Part 0 is the input register, part k + 1 stage k, and the
+  // last part the outputs, which assume every other part. No part assumes a later one.
+  localparam integer INPUT_PART = 0;
+  localparam integer OUTPUT_PART = N_COL_PAIR + 1;
+  localparam bit INPUT_PROVEN = PART < 0 || PART == INPUT_PART;
+  localparam bit INPUT_ASSUMED = PART == INPUT_PART + 1 || PART == OUTPUT_PART;
+  localparam bit OUTPUT_PROVEN = PART < 0 || PART == OUTPUT_PART;
 
   input logic clk;
   input logic rst_n;
@@ -83,13 +95,14 @@ module mutant_m03_miter (
   always_comb if (init_reg) assume (!rst_n);
 
   // OUTPUTS
-  always_comb begin
-    assert (product_rd_lower == mutant_rd_lower);
-    assert (product_rd_upper == mutant_rd_upper);
-    assert (product_evt_start == mutant_evt_start);
-    assert (product_evt_tag == mutant_evt_tag);
-    assert (product_evt_page == mutant_evt_page);
-  end
+  always_comb
+    if (OUTPUT_PROVEN) begin
+      assert (product_rd_lower == mutant_rd_lower);
+      assert (product_rd_upper == mutant_rd_upper);
+      assert (product_evt_start == mutant_evt_start);
+      assert (product_evt_tag == mutant_evt_tag);
+      assert (product_evt_page == mutant_evt_page);
+    end
 
   // INPUT REGISTER
   // Both copies start from one arbitrary state. Every register is assumed equal in the first
@@ -102,19 +115,24 @@ module mutant_m03_miter (
       product.in_inc_reg == mutant.in_inc_reg && product.in_col_lo_reg == mutant.in_col_lo_reg &&
       product.in_col_hi_reg == mutant.in_col_hi_reg;
 
-  always_comb begin
+  always_comb
     if (init_reg) begin
-      assume (input_equal);
-    end else begin
+      if (INPUT_PROVEN || INPUT_ASSUMED) assume (input_equal);
+    end else if (INPUT_PROVEN) begin
       assert (input_equal);
+    end else if (INPUT_ASSUMED) begin
+      assume (input_equal);
     end
-  end
 
   // STAGES
   // A page select may differ only while its stage carries no event marker and no active lane,
   // because then neither page of the stage changes. The reset leaves every stage so, and the
   // difference moves outward with the empty stage until the page of the first event arrives.
   for (genvar stage = 0; stage < N_COL_PAIR; stage++) begin : g_stage
+    localparam integer STAGE_PART = stage + 1;
+    localparam bit PROVEN = PART < 0 || PART == STAGE_PART;
+    localparam bit ASSUMED = PART == STAGE_PART + 1 || PART == OUTPUT_PART;
+
     logic control_equal;
     logic page_equal;
     logic idle;
@@ -159,33 +177,44 @@ module mutant_m03_miter (
 
     always_comb
       if (init_reg) begin
-        assume (control_equal && page_equal && data_equal && carry_equal && cells_equal);
-      end else begin
+        if (PROVEN || ASSUMED)
+          assume (control_equal && page_equal && data_equal && carry_equal && cells_equal);
+      end else if (PROVEN) begin
         assert (control_equal);
         assert (page_equal || idle);
         assert (data_equal);
         assert (carry_equal);
         assert (cells_equal);
+      end else if (ASSUMED) begin
+        assume (control_equal && (page_equal || idle) && data_equal && carry_equal && cells_equal);
       end
   end
 
   // VACUITY
   // A stage whose page selects differ after a reset, then the first event after that reset
-  // voting into the last stage of both copies.
+  // voting into that stage of both copies, and a read of set cells. The stage is the proven
+  // one in a stage part and the last one otherwise.
   localparam integer LAST = N_COL_PAIR - 1;
+  localparam integer WATCHED = PART > INPUT_PART && PART < OUTPUT_PART ? PART - 1 : LAST;
 
   logic differed_reg = 1'b0;
 
   always_ff @(posedge clk)
     if (!rst_n) differed_reg <= 1'b0;
-    else if (!g_stage[LAST].page_equal) differed_reg <= 1'b1;
+    else if (!g_stage[WATCHED].page_equal) differed_reg <= 1'b1;
 
-  always_comb cover (!init_reg && rst_n && !g_stage[LAST].page_equal);
+  always_comb cover (!init_reg && rst_n && !g_stage[WATCHED].page_equal);
 
   always_comb
-    cover (differed_reg && product.gen_stage[LAST].start_reg &&
-        |product.gen_stage[LAST].lower_vote && mutant.gen_stage[LAST].page_sel_reg);
+    cover (differed_reg && product.gen_stage[WATCHED].start_reg &&
+        |product.gen_stage[WATCHED].lower_vote && mutant.gen_stage[WATCHED].page_sel_reg);
 
-  always_comb cover (differed_reg && |product_rd_upper);
+  // A stage part leaves out the read multiplexer, so its cover reads the stage alone.
+  if (OUTPUT_PROVEN) begin : g_read_cover
+    always_comb cover (differed_reg && |product_rd_upper);
+  end else begin : g_read_cover
+    always_comb
+      cover (differed_reg && |product.stage_rd_upper[WATCHED*COLUMN_W+:COLUMN_W]);
+  end
 
 endmodule

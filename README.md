@@ -365,11 +365,13 @@ the port budget of the layout tree.
   (`make mutants/sby/M11` and its three lemmas).
 - Mutant rows M01 to M30 were drawn from files that were never committed,
   so `dv/mutants/draw.py` on the committed files does not give them again.
-- M03 and M24 are proven equivalent in the small configuration only
-  (`make mutants/sby/M03`, `make mutants/eqy/M24`). At full size the
-  induction step of the M03 miter did not finish with yices or bitwuzla in
-  23 minutes, and the `stream_reg` partition of eqy for M24 does not fit in
-  memory. M28 is the one waived mutant.
+- M24 is proven equivalent in the small configuration only
+  (`make mutants/eqy/M24`), because the `stream_reg` partition of eqy does
+  not fit in memory at full size. M03 is proven at full size only in
+  parts, each stage with the stage before it assumed (`make
+  mutants/sby/M03`), because the whole miter did not finish its induction
+  step in 23 minutes. Its proof does not cover the wide array (`MTF_WIDE`).
+  M28 is the one waived mutant.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
