@@ -3208,10 +3208,10 @@ recorded.
 Of the 30 rows, M22 has left the table because its line is gone, and M25
 because Verilator refuses the mutant (the comparison is constant for the
 first candidate, a fatal ``UNSIGNED`` warning). Of the other 28, 22 are
-killed (M14 by ``relock_traffic``), M01, M03, M30, M24 and M11 are proven
-equivalent (M03 and M24 in the small configuration only, M11 while
-``S >= V - 3`` holds in every update, below), and M28 is waived with its
-reason in the table.
+killed (M14 by ``relock_traffic``), and M01, M03, M30, M24, M11 and M28
+are proven equivalent (M03 and M24 in the small configuration only, M11
+while ``S >= V - 3`` holds in every update, below). M28 was waived in that
+run and has been proven since.
 
 Rows M35 to M38 are drawn on the lines that only the wide build has.
 ``draw.py`` with a macro as its fifth argument takes the lines that a wide
@@ -3515,11 +3515,87 @@ gave a false counterexample, because the cuts did not reach both copies
 alike, and without them its bounded run had not finished step 14 after 5
 minutes.
 
-M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0) is
-waived. Every count drops by one modulo 8. The count only decides between two
-fits that share at least four stubs, so both counts are at least four,
-none wraps, and no decision changes. The mutant is equivalent by this reasoning,
-and two attempts to show it with the tools were not decided:
+M28 (``mtf_track_sel_cmp``, the layer count starts at 7 instead of 0)
+survives ``top/multi_muon``. Every count drops by one modulo 8. A count only
+decides between two fits that share at least four stubs (``dup0``, ``dup1``
+and ``pair_dup``), so both counts are at least four, none wraps, and no
+decision changes.
+
+``dv/mutants/M28.sby`` (``mutants/sby/M28``) proves the mutant equivalent at
+the outputs of ``mtf_track_sel_cmp`` with a miter
+(``dv/mutants/mutant_m28_miter.sv``) built like that of M03. It holds the
+product module and the mutant, planted by ``run.py`` in
+``build/mutants/eqy/M28/`` and renamed ``mtf_track_sel_cmp_gate``, on the
+same inputs. Both copies power up in one arbitrary state. The entry
+registers have no reset, so two copies of the product started in different
+states would already differ at ``done_sat``. The first cycle is a reset and
+``rst_n`` is free after it. The miter asserts that the eight outputs are
+equal in every cycle, and beside them these invariants:
+
+- every register but the counts (``k_nl_reg``, ``e_nl_reg``) and the
+  removal flags (``e_removed_reg``) is equal in the two copies, in every
+  cycle,
+- after the reset the count of each slot is the number of layers in its own
+  mask in the product, and that number plus 7 modulo 8 in the mutant,
+- after the reset the same holds for every entry below the event's count
+  (``count_reg``), and the removal flags of these entries are equal.
+
+An entry at or above the count is written before it is read, so its count
+and removal flag are left free. The reset cycle itself may set such a flag
+from power-up counts that do not match their masks.
+
+The proof covers the full-size configuration (48 entries, six layers). In
+``MTF_SMALL`` a fit has two layers, fewer than the four shared stubs of a
+duplicate, so no count is ever compared there and a proof in that
+configuration would show nothing. The relation is inductive in one step, so
+the ``equal`` task runs k-induction of depth 1. Its base case checks the
+first cycle, and its induction step starts from any state that meets the
+assumptions and assertions, the reset cycle included. Three cover points
+show that a new fit is removed by a stored duplicate with more layers, that
+the two slots decide between themselves on different counts, and that an
+event completes with a fit lost to a duplicate.
+
+The ``offset`` task is the check that the miter can fail. It plants a first
+layer sum of 2 instead of 7 in its own copy of the mutant (``sed`` on the
+planted file, with a ``grep`` that stops the task if the line is not found),
+which wraps the count of six layers to 0. The count invariants of the miter
+follow the offset (``M28_OFFSET``), and a cover point on differing outputs
+is reached in step 2. We also ran the ``equal`` task by hand on that copy
+with depth 3, and its base case failed on the output assertion alone in
+step 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 24 10 12
+
+   * - Proof, task
+     - Checks
+     - Engine, mode, depth
+     - Result
+     - Run time
+   * - ``M28``, ``equal``
+     - Outputs and invariants at full size
+     - smtbmc bitwuzla, prove, k-induction depth 1
+     - PASS
+     - 258 s
+   * - ``M28``, ``cover``
+     - The three cover points, reached in steps 2 to 3
+     - smtbmc bitwuzla, cover, depth 5
+     - PASS
+     - 129 s
+   * - ``M28``, ``offset``
+     - Differing outputs with a first layer sum of 2
+     - smtbmc bitwuzla, cover, depth 4
+     - PASS
+     - 176 s
+
+The run times are those that SBY reports in one run of ``make
+mutants/sby/M28 MUTANT_JOBS=2``, under a load average of 22 to 24. Each
+task spends about 45 s reading the two copies. The induction step of
+``equal`` took 162 s and its base case 6 s. The target took 261 s of wall
+time.
+
+Three earlier attempts did not decide the equivalence:
 
 - eqy with the count registers and the masks left unmatched (``sby``
   strategy, abc pdr). eqy cuts the design at every matched signal, and the
@@ -3527,25 +3603,24 @@ and two attempts to show it with the tools were not decided:
   ``wr_data``, which stays matched. A partition that reads a count
   therefore gets the mask as a free input, and the relation between them
   is lost. We stopped the run after 189 of 1,745 partitions.
-- An SBY miter of the product module and the mutant, powered up in one
-  state and reset together, with every register but the counts asserted
-  equal and the count relation as invariants. With yices the base case of
-  the k-induction did not finish in 5 minutes, and abc pdr proved none of
-  its 53 properties in 11 minutes. With bitwuzla the base case first gave
-  a counterexample to the invariants: the reset cycle updates the removal
-  flags of entries above the event's count from the counts, so these may
-  differ, and they are never read. With the flags compared below the
-  count only, the base case passed in 1 minute and the induction step was
-  not decided in 16 minutes.
+- A miter with the counts related to each other (the mutant's count is the
+  product's less one) instead of to their masks. With yices the base case
+  did not finish in 5 minutes, abc pdr proved none of its 53 properties in
+  11 minutes, and with bitwuzla the induction step was not decided in 16
+  minutes. Without the masks the relation is not inductive in one step. In
+  a trial of the present miter with it, bitwuzla found a counterexample to
+  the step of depth 1 in 24 s, at the counts and removal flags of the
+  stored entries.
+- The present miter with the register equalities assumed in the first cycle
+  and asserted only after it. Written so, they are not plain equalities
+  that the solver can substitute, which we take to be the reason. The
+  step of depth 2 had not finished with boolector after 15 minutes, and the
+  step without the output and removal-flag assertions had not finished after
+  2 minutes, where it now passes in about one.
 
-The best result is the premise of the reasoning, shown on the mutant alone
-by ``mutants/sby/M28`` (``dv/mutants/M28.sby``). It proves by k-induction
-of depth 2 that every count equals the layers of its mask less one, modulo
-8, in both slots and in every entry below the event's count, and that
-every count that decides between duplicates is at least 3, so it has not
-wrapped. Two cover points show that a decision against a stored entry and
-one between the two slots are reached. That counts one less without a
-wrap compare as the true counts do is left to the reasoning.
+The miter replaces a proof on the mutant alone
+(``mutant_m28_counts_prop``), which showed only the premise of the
+reasoning, the counts against their masks.
 
 We ran the whole target twice on the shared 8-core machine with three jobs
 (``make mutants MUTANT_JOBS=3``, the proofs one after the other behind the

@@ -369,7 +369,8 @@ the port budget of the layout tree.
   (`make mutants/sby/M03`, `make mutants/eqy/M24`). At full size the
   induction step of the M03 miter did not finish with yices or bitwuzla in
   23 minutes, and the `stream_reg` partition of eqy for M24 does not fit in
-  memory. M28 is the one waived mutant.
+  memory. M28 is proven equivalent at full size (`make mutants/sby/M28`),
+  so no mutant is waived.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
