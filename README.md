@@ -370,7 +370,9 @@ the port budget of the layout tree.
   parts, each stage with the stage before it assumed (`make
   mutants/sby/M03`), because the whole miter did not finish its induction
   step in 23 minutes. Its proof does not cover the wide array (`MTF_WIDE`).
-  M28 is the one waived mutant.
+  M28 is proven equivalent at full size by a miter of product and mutant
+  (`make mutants/sby/M28`), so no mutant is waived, and M11 and M24 are
+  the two rows that are decided only in part.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
