@@ -27,16 +27,26 @@ TABLE = "dv/mutants/table.rst"
 # same builds without it do not. With --elaborated first, the draw also takes
 # the lines that slang elaborates only in the builds defining MACRO, such as
 # generate branches chosen by its parameters, and leaves out every line that
-# an earlier row of the table holds.
+# an earlier row of the table holds. "--class control" or "--class data"
+# draws PER_CLASS lines of that class only, for a build whose earlier draws
+# left one class short.
 ARGS = sys.argv[1:]
-if ARGS[:1] == ["--elaborated"]:
-    ELABORATED = True
-    ARGS = ARGS[1:]
+CLASSES = ("control", "data")
+USAGE = "usage: draw.py [[--elaborated] [--class CLASS] SEED FIRST_ID PER_CLASS GLOB [MACRO]]"
+while ARGS[:1] in (["--elaborated"], ["--class"]):
+    if ARGS[0] == "--elaborated":
+        ELABORATED = True
+        ARGS = ARGS[1:]
+    elif len(ARGS) > 1 and ARGS[1] in ("control", "data"):
+        CLASSES = (ARGS[1],)
+        ARGS = ARGS[2:]
+    else:
+        sys.exit(USAGE)
 if len(ARGS) in (4, 5):
     SEED, FIRST_ID, PER_CLASS, FILES = ARGS[0], int(ARGS[1]), int(ARGS[2]), ARGS[3]
     BUILD = ARGS[4] if len(ARGS) == 5 else None
-elif ARGS or ELABORATED:
-    sys.exit("usage: draw.py [[--elaborated] SEED FIRST_ID PER_CLASS GLOB [MACRO]]")
+elif ARGS or ELABORATED or len(CLASSES) == 1:
+    sys.exit(USAGE)
 if ELABORATED and not BUILD:
     sys.exit("--elaborated needs a MACRO")
 
@@ -442,7 +452,7 @@ def main():
     # Each class takes its first lines in shuf order, at most one from a file,
     # so the rows spread across the units.
     rows = []
-    for cls in ("control", "data"):
+    for cls in CLASSES:
         taken = set()
         for key in shuffle(sorted(pool[cls]), cls):
             path = key.split(":")[0]
