@@ -226,7 +226,8 @@ ASSIGNMENT = re.compile(r"(?<![<>=!])=(?!=)")
 
 def selected(row, lines, index):
     """Start, end and replacement text of the statement that holds the row's
-    line, with the old and the new text behind the row's select."""
+    line, with the old and the new text behind the row's select, and for a
+    continuous assignment its indent, left side and both right sides."""
     select = f"{SELECT} == {number(row)}"
     line = lines[index]
     indent = line[:len(line) - len(line.lstrip())]
@@ -237,7 +238,7 @@ def selected(row, lines, index):
     old_if, new_if = IF_HEADER.match(old), IF_HEADER.match(new)
     if old_if and new_if and old_if.group(1) == new_if.group(1):
         text = f"{old_if.group(1)}(({select}) ? ({new_if.group(2)}) : ({old_if.group(2)})){old_if.group(3) or ''}"
-        return index, index, indent + text
+        return index, index, indent + text, None
 
     # Continuous assignment or net declaration, over one or more lines
     start = index
@@ -263,15 +264,35 @@ def selected(row, lines, index):
             raise ValueError("the left side changes")
         head = lines[start][:len(lines[start]) - len(lines[start].lstrip())]
         text = f"{parts[0][0]} = ({select}) ? ({parts[1][1]}) : ({parts[0][1]});"
-        return start, end, head + text
+        return start, end, head + text, (head, parts[0][0], parts[1][1], parts[0][1])
 
     # One procedural statement
     before = code(lines[index - 1]) if index > 0 else ""
     single = re.compile(r"^[^;]+;$")
     if single.match(old) and single.match(new) and (not before or before.endswith(
             (";", "begin", "end"))):
-        return index, index, f"{indent}if ({select}) begin {new} end else begin {old} end"
+        return index, index, f"{indent}if ({select}) begin {new} end else begin {old} end", None
     raise ValueError("unknown statement form")
+
+
+def merged(edits):
+    """Rows on the lines of one continuous assignment become one chain of
+    selects on its right side, so that each keeps its own choice."""
+    groups = {}
+    for edit in edits:
+        start, end, _, choice, _ = edit
+        key = (start, end, choice[:2] + choice[3:]) if choice else id(edit)
+        groups.setdefault(key, []).append(edit)
+    result = []
+    for group in groups.values():
+        if len(group) == 1:
+            result.append(group[0])
+            continue
+        start, end, _, (head, left, _, old), _ = group[0]
+        chain = "".join(f"({SELECT} == {number(row)}) ? ({choice[2]}) : "
+                        for _, _, _, choice, row in group)
+        result.append((start, end, f"{head}{left} = {chain}({old});", None, group[0][4]))
+    return result
 
 
 def plant_shared(rows):
@@ -301,10 +322,11 @@ def plant_shared(rows):
                 edits.append((*selected(row, lines, index), row))
             except ValueError as error:
                 refused[row["id"]] = str(error)
+        edits = merged(edits)
         edits.sort(key=lambda edit: edit[0], reverse=True)
-        for (start, end, text, row), below in zip(edits, edits[1:] + [None]):
+        for (start, end, text, _, row), below in zip(edits, edits[1:] + [None]):
             if below and below[1] >= start:
-                refused[row["id"]] = f"statement shared with {below[3]['id']}"
+                refused[row["id"]] = f"statement shared with {below[4]['id']}"
                 continue
             lines[start:end + 1] = [text]
         texts[name] = "\n".join(lines)
