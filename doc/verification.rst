@@ -3160,9 +3160,10 @@ Mutants
 -------
 
 The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
-lists the 30 one-line faults of the first draw and the rows of three later
-draws, half of each draw in control logic and half in the datapath, each
-with the test that should catch it. The faults are planted only in
+lists the 30 one-line faults of the first draw and the rows of four later
+draws, each with the test that should catch it. Every draw but the fifth
+takes half of its rows in control logic and half in the datapath, and the
+fifth takes control lines only. The faults are planted only in
 copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
 ``make mutants`` (``dv/mutants/run.py``) takes four steps:
 
@@ -3173,8 +3174,10 @@ copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
    Each mutated line becomes a choice between its new and its old text, made
    by a select that the bench sets with ``+mutant=<number>``. The choice is
    placed in the condition of an ``if``, on the right-hand side of a
-   continuous assignment, or around a whole procedural statement. Without
-   the plusarg the copy behaves as the product RTL.
+   continuous assignment, or around a whole procedural statement. Rows on
+   the lines of one continuous assignment (M38 and M40) become one chain of
+   selects on its right-hand side. Without the plusarg the copy behaves as
+   the product RTL.
 3. Each bench that the table names (``top``, ``kf``, ``ht``, ``z0_hist``
    and the wide benches) is built once from that copy, through ccache, and
    every test named in the table must pass on it without a select.
@@ -3235,10 +3238,42 @@ M38"``):
   killed by ``unit/kf_wide``.
 
 M38 counts as control only because the class rule matches ``full`` in
-``full_phi``. Its line is datapath, so no row lies in the control logic of
-the wide build, whose one such line is the ``KF_KR`` clamp of ``mtf_kf``.
-Most other wide-only lines hold declarations, selects and reductions, which
-the operator list does not change.
+``full_phi``. Its line is datapath, and the one wide-only line that is
+control by its logic is the ``KF_KR`` clamp of ``mtf_kf``. Most other
+wide-only lines hold declarations, selects and reductions, which the
+operator list does not change.
+
+The fifth draw gives the wide build its control rows. ``draw.py --class
+control`` limits a draw to one class, and with ``--elaborated`` on the wide
+lists it draws from the three control lines that no earlier row holds,
+at most one per file (the command is in the table). It took the clamp
+(M39) and the r-phi sum of ``mtf_kf_prep`` (M40), which is control only by
+the class rule, like M38. Its rows gave (``make mutants-run
+MUTANTS="M38 M39 M40" MUTANT_JOBS=2``):
+
+- M39 (the lower bound of the clamp compared with ``KR_MIN + 1``)
+  survives ``unit/kf_wide``. With ``KF_KR`` equal to ``KR_MIN`` the mutant
+  takes the ``KR_MIN`` arm where the product passes ``KF_KR`` through, and
+  both give the same value, so the row is equivalent.
+  ``dv/mutants/M39.eqy`` (``mutants/eqy/M39``) proves it for ``mtf_kf``
+  in the wide build at full size, with the reciprocal, the preparation and
+  the engine as black boxes. The ``pend_job_reg`` partition (indexed writes
+  into a flat register) ran out of memory with the SAT strategy and is
+  proven by k-induction with bitwuzla at depth 2 instead. The proof took
+  886 s of the 1,200 s ``FORMAL_TIMEOUT`` with ``MUTANT_JOBS=2`` on a
+  loaded machine. eqy run by hand on the same file with ``MTF_SMALL`` added
+  took 249 s. As a check of
+  the setup, eqy run by hand in the small wide configuration on a copy with
+  ``KR_MIN + 2``, which is not equivalent, fails the ``kf_k_next``
+  partition.
+- M40 (the r-phi sum of ``mtf_kf_prep`` with ``-``) is killed by
+  ``unit/kf_wide``.
+- M38 was run again, since it now shares a chain of selects with M40, and
+  is still killed by ``unit/kf_wide``.
+
+The clamp is the only wide-only line that is control by its logic, and its
+fault is equivalent. No wide test is therefore graded by a killed fault in
+the control logic of the wide build.
 
 M03 (``mtf_ht_array``, the page select of every stage resets to page 1
 instead of page 0) survives ``unit/ht``. A stage writes its event marker and

@@ -315,10 +315,11 @@ the port budget of the layout tree.
   `mtf_ht_array` netlist was not proven unchanged by the wide build (the
   small `mtf_ht` and the full-size readout netlists are identical to those
   before it).
-- The mutant draws on the wide build's own lines hold no row in its control
-  logic. M38 counts as control only by the class rule's match on its target
-  name, and the one control line of those branches, the `KF_KR` clamp of
-  `mtf_kf`, was not drawn. M35 does not build and has left the table.
+- The one control line of the wide build's own branches, the `KF_KR` clamp
+  of `mtf_kf`, drew an equivalent fault (M39, `make mutants/eqy/M39`), so
+  no wide test is graded by a killed fault in that build's control logic.
+  M38 and M40 count as control only by the class rule's match on their
+  target `full_phi`, and M35 does not build and has left the table.
 - In `top_wide/fit_full_load` the events with tracks spread over all 64
   columns send only the tracks within about 17 columns of the centre,
   because the output keeps the 24 of highest pT. The fits further out are
