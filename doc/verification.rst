@@ -2042,8 +2042,9 @@ Formal
 
 The formal proofs run SymbiYosys in the small configuration (``MTF_SMALL``:
 2 lanes of one layer each, a 4 x 8 array, 4 stubs per lane, 4 candidates and
-2 engines), except ``link_rx_vote``, which needs the 12 lanes of the default
-build and holds its wrapper in its ``.sby`` file. Each other proof has a
+2 engines), except the five ``link_rx_vote_`` proofs, which need the 12
+lanes of the default build and share one wrapper,
+``formal/link_rx_vote_prop.sv``. Each other proof has a
 wrapper, ``formal/<proof>_prop.sv``, that
 instantiates a unit or the whole ``mtf_top``, holds its inputs to the
 schedule of the specification and states the properties as clocked
@@ -2138,23 +2139,42 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - abc pdr, prove
      - PASS
      - 4.1 min
-   * - ``link_rx_vote``
+   * - ``link_rx_vote_close``
      - ``mtf_link_rx`` at full size (12 lanes, without ``MTF_SMALL``) with
        the cut of ``contract_mtf_link_rx``. Lanes 0 to 5 may send headers
        with any IDs, lanes 6 to 11 send no header, and every other beat is
        free. ``CTRL.EN`` is set, ``CTRL.RELOCK`` clear and reset only in
-       the first cycle. Task ``lanes6``: every close comes
-       ``L_IN + T_CLOSE - 1`` cycles after a window release of the
-       wrapper's slot timer and no close comes otherwise. It carries the IDs
-       of the vote, ``MISSING`` goes to exactly the lanes without a header
-       and ``MISMATCH`` to exactly those whose IDs differ from the vote.
-       Task ``cover`` reaches a close where lane 0 is outvoted, a tie that
-       the group of lane 0 wins and a tie without lane 0.
-     - smtbmc bitwuzla (``--nopresat``), bmc, depth 50 (``lanes6``),
-       cover, depth 50 (``cover``)
-     - PASS (both tasks)
-     - 11.6 min (``lanes6`` 11.6 min, ``cover`` 3.3 min, 14.4 and 3.2 min
-       of process time)
+       the first cycle. Every close comes ``L_IN + T_CLOSE - 1`` cycles
+       after a window release of the wrapper's slot timer and no close
+       comes otherwise (``close_on_timer``). It carries the IDs of the vote
+       (``close_ids_vote``).
+     - smtbmc bitwuzla (``--nopresat``), bmc, depth 50
+     - PASS
+     - 6.8 min at a load of 14 to 18 (6.5 min of process time)
+   * - ``link_rx_vote_missing``
+     - As ``link_rx_vote_close``. ``MISSING`` goes to exactly the lanes
+       without a header (``lane_missing``, lanes 0 to 11).
+     - smtbmc yices (``--nopresat``), bmc, depth 50
+     - PASS
+     - 1.4 min at a load near 21
+   * - ``link_rx_vote_mismatch_low``
+     - As ``link_rx_vote_close``. ``MISMATCH`` goes to exactly those of
+       lanes 0 to 5 whose IDs differ from the vote (``lane_mismatch``).
+     - As ``link_rx_vote_close``
+     - PASS
+     - 11.2 min at a load of 14 to 18
+   * - ``link_rx_vote_mismatch_high``
+     - ``lane_mismatch`` of ``link_rx_vote_mismatch_low`` on lanes 6 to 11
+     - smtbmc yices (``--nopresat``), bmc, depth 50
+     - PASS
+     - 1.3 min at a load near 21
+   * - ``link_rx_vote_cover``
+     - As ``link_rx_vote_close``, with the assertions of all four proofs
+       kept. It reaches a close where lane 0 is outvoted, a tie that the
+       group of lane 0 wins and a tie without lane 0.
+     - smtbmc bitwuzla (``--nopresat``), cover, depth 50
+     - PASS
+     - 5.4 min at a load near 18 (4.6 min of process time)
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -2735,8 +2755,9 @@ These copies are not part of ``make formal``.
 Vote of the 12-lane unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``formal/link_rx_vote.sby`` holds its wrapper, ``link_rx_vote_prop``, and
-reads the unit without ``MTF_SMALL``. The wrapper keeps the slot timer of
+The ``link_rx_vote_`` proofs read the unit without ``MTF_SMALL`` and bind
+the wrapper ``link_rx_vote_prop`` (``formal/link_rx_vote_prop.sv``) into
+it, with headers on lanes 0 to 5. The wrapper keeps the slot timer of
 ``link_rx_relock`` and computes the vote as ``mtf_link_rx_vote_chk`` does.
 For each lane with a header in the window it counts the lanes whose headers
 carry the same event and bunch IDs. In a scan from lane 0 upwards only a
@@ -2748,8 +2769,9 @@ The unit elaborates with 2 or 12 lanes only, and lane 0 can lose the vote
 only with 12. A vote over all 12 lanes did not finish at the first close
 (see `Known failures and limits`_). With 6 lanes, a group of 4 can
 outvote lane 0, and groups of 3 and of 2 can tie. Two deliberate test bugs
-in copies of the wrapper (not of the RTL) show that the proof tells the
-vote from the rules it replaced:
+in copies of the wrapper (not of the RTL) showed, on the single proof
+that preceded the split below, that it tells the vote from the rules it
+replaced. They have not been run on the split proofs.
 
 .. list-table::
    :header-rows: 1
@@ -2758,12 +2780,76 @@ vote from the rules it replaced:
    * - Deliberate test bug in the wrapper
      - Result
    * - The first lane with a header gives the reference IDs
-     - ``close_ids_vote`` and ``lane_mismatch`` fail at step 47 (``lanes6``)
+     - ``close_ids_vote`` and ``lane_mismatch`` fail at step 47
    * - A tie goes to the group of the highest lane, with headers on lanes
        0 to 3 and only the close checks kept
      - ``close_ids_vote`` fails at step 47
 
 These copies are not part of ``make formal``.
+
+The vote was first one proof, ``link_rx_vote``, with all 26 assertions in
+one ``bmc`` task and the cover points in a second. It took 11.6 minutes
+alone at a load of 18 and ran past the 20-minute limit in ``.ci/run``. It
+is now split by assertion into four bounded proofs and the cover proof, all
+reading the same wrapper. Each script deletes the assertions of the other
+proofs after ``chformal`` and checks the count it keeps (2, 12, 6 and 6,
+which add up to the 26 of the wrapper). The cover proof keeps all 26 and
+its 3 cover points.
+
+The split alone did not shorten the proof as much as hoped. In ``close``
+and ``mismatch_low`` most of the time goes into steps 47 to 49, where the
+close of the first window is checked against the vote. The close IDs and
+both lane codes all come from the vote of the unit, so every bounded split
+carries most of it. Steps 0 to 46 hold no close, yet bitwuzla spent 1.5
+minutes on them in ``close`` and 5.2 in ``mismatch_low``.
+
+The engine differs by split. Yices decides ``missing`` and
+``mismatch_high`` in a minute and a half, where bitwuzla took 11.3 and 7.9
+minutes at a load of 19 to 26, nearly all of it before step 47. On
+``mismatch_low``, where the headers of lanes 0 to 5 are compared with the
+winning group, bitwuzla is the faster one, because yices had not finished
+its step 47 after 9 minutes. ``close`` keeps bitwuzla for the same
+comparison.
+
+``mismatch_low`` still takes as long as the single proof did, so it is
+listed in ``KNOWN_FAIL`` and prints ``KNOWN-FAIL`` if it runs past the
+limit in CI. The other four are not listed.
+
+We measured these other forms on the same machine, one or two at a time,
+at loads of 15 to 27:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Form
+     - Result
+   * - Each split in two tasks side by side, yices on steps 0 to 46 and
+       bitwuzla on steps 47 to 49 with the earlier steps assumed
+       (``skip 47``, ``--assume-skipped 0``)
+     - ``close`` 16.0 min (steps 0 to 46 in 1.3 min, then 4.5 min on step
+       47 and 5.5 min on step 48). ``mismatch_low`` 5.9 min on step 47,
+       stopped after 17 min in step 48. Without the history of the earlier
+       checks bitwuzla is slower on the closes
+   * - All 26 assertions in that form
+     - steps 0 to 46 in 64 s with yices, step 47 alone took 7.2 min with
+       bitwuzla, stopped in step 48
+   * - ``mismatch_low`` with yices on every step
+     - steps 0 to 46 in 42 s, step 47 not done after 9 min, stopped
+   * - ``mismatch_low`` with bitwuzla on steps 47 to 49, earlier steps
+       neither checked nor assumed
+     - 4.2 min on step 47 and 5.3 min on step 48, stopped
+   * - ``mismatch_low`` and ``missing`` taking ``close_on_timer`` and
+       ``close_ids_vote`` as assumptions
+     - ``missing`` 10.1 min (6.5 min of it before step 47), and 4.7 min
+       with its steps 47 to 49 alone as above.
+       ``mismatch_low`` spent 5.7 min on step 47 and was stopped after 16.9
+       min in step 49, so the assumptions were dropped
+   * - ``mismatch_low`` with ``btor btormc``
+     - bound 23 after about 4 min, stopped
+   * - ``close`` and ``mismatch_low`` with smtbmc boolector
+     - steps 0 to 46 in 55 s and 4.1 min. Step 47 not done after 6.4 and
+       3 min, stopped
 
 Depths
 ~~~~~~
@@ -2780,7 +2866,7 @@ output, including the reuse of the resource that the proof is about.
   minute each. The ``stall`` depth of 240 holds the first event's frame
   when ``tready`` stays high. With stalls it checks the framing of every
   beat up to that cycle.
-- ``link_rx_vote``: with reset in cycle 0 the first header can come in
+- ``link_rx_vote_``: with reset in cycle 0 the first header can come in
   cycle 1 and the wrapper sees it in cycle 2, which locks the timer. The
   window ends in cycle 10 and its close is due in cycle 47. Depth 50 holds
   the closes of every first window whose lock header comes in cycles 1 to
@@ -3071,8 +3157,8 @@ Known failures and limits
 
 - The close IDs of ``mtf_link_rx`` are proven by induction only in the
   small configuration, where lane 0 wins every vote (two lanes, the lower
-  lane on a tie). The vote of the 12-lane unit is bounded by
-  ``link_rx_vote``, which covers the first window only, with headers from
+  lane on a tie). The vote of the 12-lane unit is bounded by the
+  ``link_rx_vote_`` proofs, which cover the first window only, with headers from
   lanes 0 to 5 and a steady ``CTRL``. The unit takes no lane-count
   parameter (``N_LANE`` comes from ``rtl/mtf_defs.vh``, 2 with
   ``MTF_SMALL`` and 12 otherwise), so a smaller vote is obtained by keeping

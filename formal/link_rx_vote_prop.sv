@@ -1,53 +1,3 @@
-[tasks]
-lanes6
-cover
-
-[options]
-lanes6: mode bmc
-lanes6: depth 50
-cover: mode cover
-cover: depth 50
-
-[engines]
-smtbmc --nopresat bitwuzla
-
-[script]
-read_slang --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v link_rx_vote_prop.sv vote_bind.sv
-hierarchy -top mtf_link_rx
-
-# Stub words and the parity of the deskew head
-cutpoint w:g_lane[*].u_lane.fifo_head w:g_lane[*].u_lane.raw_stub_reg
-
-prep -top mtf_link_rx
-flatten
-opt -full
-setundef -undriven -anyseq
-chformal -lower
-lanes6: select -assert-count 26 t:$assert
-cover: select -assert-count 3 t:$cover
-select -set coi t:$check t:$assert %u t:$assume %u t:$cover %u %ci*
-delete @coi %n
-opt_clean
-
-[file vote_bind.sv]
-bind mtf_link_rx link_rx_vote_prop #(
-    .HEADER_LANES(6),
-    .STEADY      (1)
-) u_vote_prop (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axis_tdata  (s_axis_tdata),
-    .s_axis_tvalid (s_axis_tvalid),
-    .s_axis_tready (s_axis_tready),
-    .cfg_en        (cfg_en),
-    .cfg_relock    (cfg_relock),
-    .close_valid   (close_valid),
-    .close_status  (close_status),
-    .close_event_id(close_event_id),
-    .close_bunch_id(close_bunch_id)
-);
-
-[file link_rx_vote_prop.sv]
 // Formal check of the mtf_link_rx close IDs and lane flags against the vote of the window headers.
 
 module link_rx_vote_prop #(
@@ -334,8 +284,22 @@ module link_rx_vote_prop #(
 
 endmodule
 
-[files]
-rtl/mtf_defs.vh
-rtl/mtf_crc16_64.v
-rtl/mtf_link_lane.v
-rtl/mtf_link_rx.v
+// BIND
+// Headers on lanes 0 to 5 only, because with all 12 lanes bmc left the
+// first close undecided.
+bind mtf_link_rx link_rx_vote_prop #(
+    .HEADER_LANES(6),
+    .STEADY      (1)
+) u_vote_prop (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .cfg_en        (cfg_en),
+    .cfg_relock    (cfg_relock),
+    .close_valid   (close_valid),
+    .close_status  (close_status),
+    .close_event_id(close_event_id),
+    .close_bunch_id(close_bunch_id)
+);

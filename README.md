@@ -85,7 +85,8 @@ failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
 issues. The last run, on a clean clone of `a2cc140`, printed `228 passed, 1
 failed` in 52 minutes (3,125 s, beside six layouts and two synthesis runs),
 against the aim of half an hour (`doc/verification.rst`, Continuous
-integration). The failure was `formal/link_rx_vote`, now a known failure. The
+integration). The failure was `formal/link_rx_vote`, since split into five
+`formal/link_rx_vote_` proofs (see Known issues). The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make vertex`,
 `make synth`, `make area/<unit>`, `make pnr`, `make gate` and
@@ -288,8 +289,17 @@ the port budget of the layout tree.
   rows), and `mtf_z0_hist` has no full-size timing model in a join.
 - The proof `formal/link_rx_vote` ran past its 20-minute limit in the last
   `.ci/run`, where it took its turn beside the other proofs, six layouts
-  and two synthesis runs. Alone at a load of 18 it took 11.6 minutes. It is
-  listed in `KNOWN_FAIL`.
+  and two synthesis runs. It is now split by assertion into
+  `formal/link_rx_vote_close`, `_missing`, `_mismatch_low`,
+  `_mismatch_high` and `_cover`, at the same depth of 50. Alone at loads of
+  14 to 21 they took 6.8 minutes (`close`, bitwuzla), 1.4 (`missing`,
+  yices), 11.2 (`mismatch_low`, bitwuzla), 1.3 (`mismatch_high`, yices) and
+  5.4 (`cover`, bitwuzla). The close IDs and both lane codes come from the
+  vote of the unit, so every split still carries most of it and the split
+  gained less than hoped. `formal/link_rx_vote_mismatch_low` takes as long
+  as the single proof did and is listed in `KNOWN_FAIL`, and `close` and
+  `cover` may still come near the limit on a machine loaded to three times
+  its cores. The split proofs have not yet been run in a full `.ci/run`.
 - The proofs of the vertex path cover its event markers, record timing and
   order (`formal/contract_mtf_z0_hist`, `formal/event_once`) and the
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
@@ -341,13 +351,15 @@ the port budget of the layout tree.
   `contract_mtf_out` once reached it. `contract_mtf_out` and
   `ht_readout_once_wide` are now split into tasks that each take a few
   minutes, while `out_frames` (about 3 minutes alone, no faster engine found)
-  and `link_rx_vote` (11.6 minutes at a load of 18) remain the ones at risk.
+  and `link_rx_vote_mismatch_low` (11.2 minutes at a load of 14 to 18)
+  remain the ones at risk.
 - The close IDs and `MISSING` and `MISMATCH` flags of `mtf_link_rx` are
   checked against the vote of every window at 12 lanes in simulation
   (`mtf_link_rx_vote_chk`), but proven at 12 lanes only for the first
-  window, with headers on lanes 0 to 5 and `CTRL` held (`make
-  formal/link_rx_vote`, depth 50). With headers on all 12 lanes the first
-  close stayed undecided after 11 minutes.
+  window, with headers on lanes 0 to 5 and `CTRL` held (the five `make
+  formal/link_rx_vote_` proofs, depth 50). With headers on all 12 lanes the
+  first close of the single proof before the split stayed undecided after
+  11 minutes, and that case has not been tried on the split proofs.
 - Between resets `event_once` keeps the slot timer locked. The starts of
   `mtf_link_rx` under unlock and relock are proven on the unit alone
   (`make formal/link_rx_relock`), whose timer takes from the RTL that a
