@@ -3191,6 +3191,52 @@ killed, proven equivalent or waived in the table, unless the row is a
 listed known failure (``KNOWN_FAIL`` in the Makefile, printed as
 ``KNOWN-FAIL``).
 
+The eqy proofs use the ``sby`` strategy, which runs k-induction of depth 5
+with smtbmc and yices on every partition. We do not use the ``sat``
+strategy of the installed eqy, because it proved a one-flop module with
+``q <= d`` equivalent to the same module with ``q <= ~d``. Its base case
+has no model once a partition holds a flop, so a fault in a register passes.
+The ``sby`` strategy reports that pair as not equivalent.
+
+Each proof was also run on a copy whose gate holds the mutant and one more,
+non-equivalent line in the same file, and it must fail there. The runs used
+``MUTANT_JOBS=2`` under a load average of 18 to 25:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 22 34 24
+
+   * - Proof
+     - Partitions
+     - ``make mutants/eqy/<id>``
+     - Added line in the gate
+     - Result with it
+   * - M01
+     - 2
+     - PASS, 3 s
+     - ``crc_out = ~crc_in;`` at the start of the loop
+     - not equivalent (``crc_out``), 5 s
+   * - M24 (small)
+     - 51
+     - PASS, 622 s (``stream_reg`` 563 s)
+     - next state of ``append_start_reg`` inverted
+     - not equivalent (``append_start_reg``), 449 s
+   * - M30
+     - 158
+     - PASS, 305 s (171 s in eqy)
+     - next state of ``sat_any_reg`` inverted
+     - not equivalent (``sat_any_reg``), 185 s
+
+In every check the one failing partition is the changed one, with a
+counterexample. With the ``sat`` strategy, run by hand on the two failing
+register partitions, both were proven equivalent. ``mtf_crc16_64`` (M01)
+holds no flop. In ``M30.eqy`` the rows of the order matrix (``step_row``,
+2,304 one-bit partitions that copy ``tri_reg`` bits) are left unmatched, so
+they are proven inside the partitions of the row selects. With them matched
+the run was stopped by the 1,200 s limit of the target after 1,063 of the
+2,462 partitions. The M30 time of the target includes about 2 minutes to
+remove the work folder of that earlier run.
+
 Before the shared copy each row had its own bench build. Verilator then ran on
 the whole bench for every row (26 s for the top level), and a mutant that
 changed its module's class header made every C++ file of the bench compile
@@ -3581,8 +3627,9 @@ the compiler cache cold for the shared benches, the second warm:
      - 1,849 s
      - 884 s
 
-The second run also picked up a trial eqy file for M28, which ran for about
-three minutes before it was stopped, so the target's own steps took about
+The eqy times in this table are from the ``sat`` strategy, which the proofs
+no longer use. The second run also picked up a trial eqy file for M28, which
+ran for about three minutes before it was stopped, so the target's own steps took about
 10 minutes there. A top-level case of the table takes about 12 s of CPU,
 most of it in the 3,513 register and table writes at its start.
 ``empty_event`` has one write and three events and runs in about 1 s, so it

@@ -10,6 +10,7 @@ hierarchy -top mtf_crc16_64
 proc
 opt_clean -purge
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 5
+engine smtbmc yices

@@ -11,6 +11,13 @@ hierarchy -top mtf_track_sel_rank
 proc
 opt_clean -purge
 
-[strategy sat]
-use sat
+# The rows of the order matrix are plain copies of tri_reg bits. Left
+# unmatched, they fall into the partitions of the row selects, which cuts
+# about 2,300 one-bit partitions and keeps the run inside the time limit.
+[match mtf_track_sel_rank]
+gold-nomatch /g_lane\[\d+\]\.step_row/
+
+[strategy sby]
+use sby
 depth 5
+engine smtbmc yices

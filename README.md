@@ -368,8 +368,13 @@ the port budget of the layout tree.
 - M03 and M24 are proven equivalent in the small configuration only
   (`make mutants/sby/M03`, `make mutants/eqy/M24`). At full size the
   induction step of the M03 miter did not finish with yices or bitwuzla in
-  23 minutes, and the `stream_reg` partition of eqy for M24 does not fit in
-  memory. M28 is the one waived mutant.
+  23 minutes, and the `stream_reg` partition of eqy for M24 did not fit in
+  memory with the `sat` strategy. The `sby` strategy that the proof now
+  uses has not been run at full size. M28 is the one waived mutant.
+- The `sat` strategy of the installed eqy proves a partition that holds a
+  flop equivalent even when its next state is inverted, so the mutant
+  proofs (`dv/mutants/*.eqy`) use the `sby` strategy instead. M01, M24 and
+  M30 were proven again with it.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
