@@ -378,14 +378,19 @@ the port budget of the layout tree.
 - Mutant rows M01 to M30 were drawn from files that were never committed,
   so `dv/mutants/draw.py` on the committed files does not give them again.
 - M24 is proven equivalent in the small configuration only
-  (`make mutants/eqy/M24`), because the `stream_reg` partition of eqy does
-  not fit in memory at full size. M03 is proven at full size only in
-  parts, each stage with the stage before it assumed (`make
+  (`make mutants/eqy/M24`). At full size its `stream_reg` partition did
+  not fit in memory with the `sat` strategy, and the `sby` strategy that
+  the proof now uses has not been run there. M03 is proven at full size
+  only in parts, each stage with the stage before it assumed (`make
   mutants/sby/M03`), because the whole miter did not finish its induction
   step in 23 minutes. Its proof does not cover the wide array (`MTF_WIDE`).
   M28 is proven equivalent at full size by a miter of product and mutant
   (`make mutants/sby/M28`), so no mutant is waived, and M11 and M24 are
   the two rows that are decided only in part.
+- The `sat` strategy of the installed eqy proves a partition that holds a
+  flop equivalent even when its next state is inverted, so the mutant
+  proofs (`dv/mutants/*.eqy`) use the `sby` strategy instead. M01, M24 and
+  M30 were proven again with it.
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
