@@ -199,6 +199,25 @@ export CORE_UTILIZATION =
 # above +0.118 ns, so the margin is 0.1 ns here.
 export HOLD_SLACK_MARGIN = 0.1
 endif
+else ifeq ($(DESIGN_NAME)-$(MTF_SIZE),mtf_z0_hist-small)
+# WIRE LOADS
+# ABC sizes and buffers with the wire-load model that the typical library
+# selects by the area of the mapped logic. The histogram maps to 462,000 um^2
+# before buffering, which selects "100k" (44 fF on a net with one sink, 267 fF
+# on one with five), and buffering then added 57,357 buffers to 44,578 gates.
+# Synthesis reads a copy of the library without the selection, so ABC uses
+# the library's default model "1k" (2 fF and 12 fF) instead. The layout reads
+# the slow and fast libraries (CORNERS) and is not affected.
+MTF_TYP_LIB = $(FLOW_HOME)/platforms/$(PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+export LIB_FILES = $(WORK_HOME)/sg13g2_stdcell_typ_1k.lib $(ADDITIONAL_TYP_LIBS)
+
+%/sg13g2_stdcell_typ_1k.lib: $(MTF_TYP_LIB)
+	mkdir -p $(@D)
+	grep -q default_wire_load_selection $<
+	sed '/default_wire_load_selection/d' $< > $@
+
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO ?= 1
 else
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO ?= 1
