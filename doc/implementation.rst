@@ -224,10 +224,27 @@ default build. Synthesis gives the small wide ``mtf_ht`` 18,621 cells and
 pnr/mtf_ht PNR_STAGE=synth WIDE=1``, and without ``WIDE=1``). No wide
 layout has been run.
 
-``mtf_z0_hist`` keeps its 128 bins at the small size. Synthesis gives it
-109,240 cells and 7,186 flops, and 57,357 of the cells are buffers (``make
-pnr/mtf_z0_hist PNR_STAGE=synth``). That is more than twice the largest
-piece of the units laid out in pieces. Its layout has not been run.
+``mtf_z0_hist`` keeps its 128 bins at the small size. ABC sizes and
+buffers the logic between the flops against the wire-load model that the
+typical library selects by area. The unit's logic maps to 462,000 um^2 before
+buffering, which selects the "100k" model (44 fF on a net with one sink,
+267 fF on a net with five), and buffering under it added 57,357 buffers to
+44,578 gates, for 109,240 cells in all. Synthesis of this unit reads a copy
+of the library without the area selection (``syn/config.mk``), so ABC falls
+back to the library's default model "1k" (2 fF and 12 fF). It then gives
+55,701 cells, 7,186 flops and 3,936 buffers (``make pnr/mtf_z0_hist
+PNR_STAGE=synth``). In the layout, global routing gave 53 um of wire per
+net, about 9 fF at the platform's wire capacitance, so the default model is
+the closer estimate. The layout steps read the slow and fast libraries,
+which are not changed.
+
+The other units keep the area selection, because the change would alter
+every netlist in the layout table. We have not checked which model each of
+them gets. ABC sees the logic between the flops only, and above
+1,270,080 um^2 of it the library selects "500k", whose 382 fF on a net with
+one sink is more than the 0.3 pF limit of the library. The larger full-size
+units of the synthesis table are likely to be past that point, so their
+cell counts probably hold many such buffers. This has not been measured.
 
 - Antenna diodes are added with a 30 % ratio margin after global routing
   (``syn/antenna.tcl``). Without the margin the router's own antenna repair

@@ -277,8 +277,12 @@ the port budget of the layout tree.
   this tree was written (`make pnr/mtf_stub_fmt` on `d5db7ac`). `mtf_kf`
   stopped in global routing with congestion (GRT-0116) at 28 % utilization
   and again at 22 % (`make pnr/mtf_kf`). The wide `mtf_ht` (`make
-  pnr/mtf_ht WIDE=1`) was in detailed routing, and `mtf_z0_hist` (109,240
-  cells after synthesis, 57,357 of them buffers) has not been run.
+  pnr/mtf_ht WIDE=1`) was in detailed routing. `mtf_z0_hist`, now
+  synthesized with the library's default wire-load model (55,701 cells
+  instead of 109,240, `doc/implementation.rst`, Layout), passed global
+  routing with no overflow and was in its first detailed-routing pass,
+  at 12,246 violations after 30 % of it, when this tree was written
+  (`make pnr/mtf_z0_hist` on `701ed86`).
 - The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
   not been run on this budget. The small join with the vertex path passed
   (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`), and its figures are
