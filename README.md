@@ -189,19 +189,19 @@ has not yet been used at full size.
 The top glue is timed with every unit as its timing model (ideal clock,
 setup at the slow corner and hold at both). The models and what they leave
 out are described in `doc/implementation.rst` (Timing between units). The
-table is the small-size run (`make synth SYNTH_TOP=mtf_top
-SYNTH_SIZE=small`), made before the port budget of the layouts changed and
-before the vertex path was added, and not run again since. The full-size
-join (`make synth SYNTH_TOP=mtf_top`) was started on the layout tree and
-has not finished (Known issues).
+table is the small-size run with the vertex path and the port budget of
+the layouts, on `eee442f` (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`),
+which passed with all eleven units. The full-size join (`make synth
+SYNTH_TOP=mtf_top`) has not been run to its end (Known issues).
 
 | Check | Worst slack | Path |
 |---|---|---|
-| Setup, slow corner | +4.61 ns | `u_rz_filter/m_job_tag[3]` to `u_kf/s_job_tag[3]` |
-| Hold, fast corner | +0.17 ns | `u_link_rx/m_raw_valid[0]` to `u_stub_fmt/s_raw_valid[0]` |
-| Hold, slow corner | +0.09 ns | same path |
-| Setup into `mtf_ht`, `cfg_r_nom` | +6.15 ns | `u_regs/cfg_r_nom[1]` |
-| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +0.42 ns fast, +0.53 ns slow | `u_regs/geo_wdata[0]` |
+| Setup, slow corner | +3.97 ns | `u_rz_filter/m_job_tag[2]` to `u_kf/s_job_tag[2]` |
+| Hold between units, fast corner | +0.73 ns | `u_link_rx/m_raw_valid[0]` to `u_stub_fmt/s_raw_valid[0]` |
+| Hold between units, slow corner | +0.65 ns | same path |
+| Hold from a top input, fast / slow corner | +0.22 / +0.26 ns | `s_axis_tdata[0]` to `u_link_rx/s_axis_tdata[0]` |
+| Setup into `mtf_ht`, `cfg_r_nom` | +5.63 ns | `u_regs/cfg_r_nom[17]` |
+| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +0.97 ns fast, +1.08 ns slow | `u_regs/geo_wdata[0]` |
 
 ## Layout
 
