@@ -174,9 +174,10 @@ units before the vertex path was added to them (5,472 more flops in
 `mtf_track_sel`), and they have not been synthesized since (Known issues).
 
 The wide build changes the units below. The stub format and stub
-collection rows were synthesized at full size with `WIDE=1`. The readout and engine rows are earlier runs
-with the define passed on the command line, before `WIDE=1` existed. The
-default column is that of the table above unless noted.
+collection rows were synthesized at full size with `WIDE=1`. The readout
+and engine rows are earlier runs with the define passed on the command
+line, before `WIDE=1` existed. The default column is that of the table
+above unless noted.
 
 | Unit, full size | Default build | Wide build | Measured by |
 |---|---|---|---|
