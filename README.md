@@ -174,17 +174,18 @@ units before the vertex path was added to them (5,472 more flops in
 `mtf_track_sel`), and they have not been synthesized since (Known issues).
 
 The wide build changes the units below. The stub format and stub
-collection rows were synthesized at full size with `WIDE=1`. The readout
-and engine rows are earlier runs with the define passed on the command
-line, before `WIDE=1` existed. The default column is that of the table
-above unless noted.
+collection rows were synthesized at full size with `WIDE=1`, and the engine
+row is the part run of the wide `mtf_kf`, which gave the same figures as an
+earlier run with the define passed on the command line. The readout row is
+such an earlier run, made before `WIDE=1` existed. The default column is
+that of the table above unless noted.
 
 | Unit, full size | Default build | Wide build | Measured by |
 |---|---|---|---|
 | `mtf_stub_fmt` | 88,210 cells, 4,454 flops, 1,084,614 um^2 and 1,615,652 of macros, +5.34 ns | 90,112 cells, 4,556 flops, 1,107,053 um^2 and 1,615,652 of macros, +5.10 ns | `make synth WIDE=1 SYNTH_TOP=mtf_stub_fmt SYNTH_CORES=1` |
 | `mtf_stub_collect` | 465,335 cells, 76,686 flops, 7,532,971 um^2, +7.90 ns | 466,921 cells, 76,734 flops, 7,552,006 um^2, +7.71 ns | `make synth WIDE=1 SYNTH_TOP=mtf_stub_collect SYNTH_CORES=1` |
 | `mtf_ht_readout` | 123,675 cells, 12,431 flops, 1,799,028 um^2, +5.33 ns (in the full-size join of unit models, `make synth SYNTH_TOP=mtf_top`) | 197,082 cells, 15,527 flops, 2,694,433 um^2, +5.04 ns | `make synth SYNTH_TOP=mtf_ht_readout SYNTH_LIST=rtl/mtf_ht.f SYNTH_BUILD=build/synth_wide VERILOG_DEFINES='-DMTF_IHP_MACRO -DMTF_WIDE'` |
-| `mtf_kf_engine` | 217,086 cells, 23,582 flops, 3,404,335 um^2, +3.71 ns | 222,335 cells, 23,762 flops, 3,448,420 um^2, +3.92 ns | `syn/synth.sh mtf_kf_engine rtl/mtf_kf.f`, with `VERILOG_DEFINES` set as above for the wide build |
+| `mtf_kf_engine` | 217,086 cells, 23,582 flops, 3,404,335 um^2, +3.71 ns | 222,335 cells, 23,762 flops, 3,448,420 um^2, +3.92 ns | `make synth WIDE=1 SYNTH_TOP=mtf_kf SYNTH_CORES=1 SYNTH_JOBS=1 SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` (its part `build/synth_wide/mtf_kf_engine`) |
 
 ## Timing between units
 
@@ -312,8 +313,15 @@ the port budget of the layout tree.
   benches and five proofs.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
-  `mtf_kf_engine`. The wide Hough array, `mtf_ht` and the Kalman glue have
-  no result from a full-size `WIDE=1` run, the small wide
+  `mtf_kf_engine`. The wide Hough array and `mtf_ht` have no result from a
+  full-size `WIDE=1` run. The wide `mtf_kf` with its engines as shells
+  (command of the engine row above) built the engine and then stopped in
+  the glue synthesis. Yosys ended its techmap pass with an uncaught
+  exception at a peak of 15.4 GB, so most likely on the 16 GB virtual
+  memory cap the run was started under. That run reads
+  `rtl/mtf_top_wide.f`, because `rtl/mtf_kf.f` of the default run has no
+  wide twin, and it is not known whether the list or the wide glue takes
+  the memory. The small wide
   `mtf_ht` (18,621 cells after synthesis, `make pnr/mtf_ht WIDE=1
   PNR_STAGE=synth`) has not been laid out, and the full-size default
   `mtf_ht_array` netlist was not proven unchanged by the wide build (the
