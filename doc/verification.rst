@@ -3442,15 +3442,28 @@ MUTANTS="M38 M39 M40" MUTANT_JOBS=2``):
   both give the same value, so the row is equivalent.
   ``dv/mutants/M39.eqy`` (``mutants/eqy/M39``) proves it for ``mtf_kf``
   in the wide build at full size, with the reciprocal, the preparation and
-  the engine as black boxes. The ``pend_job_reg`` partition (indexed writes
-  into a flat register) ran out of memory with the SAT strategy and is
-  proven by k-induction with bitwuzla at depth 2 instead. The proof took
-  886 s of the 1,200 s ``FORMAL_TIMEOUT`` with ``MUTANT_JOBS=2`` on a
-  loaded machine. eqy run by hand on the same file with ``MTF_SMALL`` added
-  took 249 s. As a check of
-  the setup, eqy run by hand in the small wide configuration on a copy with
-  ``KR_MIN + 2``, which is not equivalent, fails the ``kf_k_next``
-  partition.
+  the engine as black boxes. Its 131 partitions are proven by k-induction
+  with the ``sby`` strategy, 130 of them with yices at depth 5. The
+  ``pend_job_reg`` partition (indexed writes into a flat register) is
+  proven with bitwuzla at depth 2, because yices at depth 5, run by hand
+  on it, had taken 13 minutes for step 1 of the base case and had not
+  closed the induction when it was stopped at 15 minutes (load average
+  near 30). The target passed in 498 s with ``MUTANT_JOBS=2`` under a load
+  average of 9 to 15, of which ``pend_job_reg`` took 428 s and the other
+  partitions together about 90 s. We checked the script on two copies of the gate that hold the
+  mutant and one more line, with eqy run by hand:
+
+  - ``KR_MIN + 2`` in place of ``KR_MIN + 1``, which is not equivalent,
+    fails the ``kf_k_next`` partition at step 0 of the base case, and the
+    other 130 partitions are proven (521 s with 2 jobs).
+  - The next state of ``kf_k_reg`` inverted fails the ``kf_k_reg``
+    partition at step 1 of the base case, and the other 130 partitions are
+    proven (891 s with 1 job under a load average near 32, of which
+    ``pend_job_reg`` took 720 s).
+
+  The first change lies in combinational logic only. The second is a fault
+  in a register, the kind that the ``sat`` strategy passed in the check
+  above, and the ``sat`` strategy was not run on either copy.
 - M40 (the r-phi sum of ``mtf_kf_prep`` with ``-``) is killed by
   ``unit/kf_wide``.
 - M38 was run again, since it now shares a chain of selects with M40, and

@@ -18,13 +18,15 @@ proc
 memory
 opt_clean -purge
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 5
+engine smtbmc yices
 noapply mtf_kf.pend_job_reg
 
-# The pending job register is written by a computed part select, and the SAT
-# strategy ran out of memory on it. Bitwuzla proves it by k-induction.
+# The pending job register is written by a computed part select. Yices at
+# depth 5 had not finished its partition after 15 minutes, so it is proven
+# with bitwuzla at depth 2.
 [strategy words]
 use sby
 depth 2

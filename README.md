@@ -389,8 +389,9 @@ the port budget of the layout tree.
   the two rows that are decided only in part.
 - The `sat` strategy of the installed eqy proves a partition that holds a
   flop equivalent even when its next state is inverted, so the mutant
-  proofs (`dv/mutants/*.eqy`) use the `sby` strategy instead. M01, M24 and
-  M30 were proven again with it.
+  proofs (`dv/mutants/*.eqy`) use the `sby` strategy instead. M01, M24,
+  M30 and M39 were proven again with it (M39 in 498 s, with bitwuzla on
+  its `pend_job_reg` partition, `make mutants/eqy/M39`).
 - `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
   gated by `rst_n` so that no port takes or offers a transfer in reset.
   Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
