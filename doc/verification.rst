@@ -3334,7 +3334,9 @@ listed known failure (``KNOWN_FAIL`` in the Makefile, printed as
 ``KNOWN-FAIL``).
 
 The eqy proofs use the ``sby`` strategy, which runs k-induction of depth 5
-with smtbmc and yices on every partition. We do not use the ``sat``
+with smtbmc and yices on every partition, except ``pend_job_reg`` of M39,
+which bitwuzla proves at depth 2 because yices had not closed it in 15
+minutes. We do not use the ``sat``
 strategy of the installed eqy, because it proved a one-flop module with
 ``q <= d`` equivalent to the same module with ``q <= ~d``. Its base case
 has no model once a partition holds a flop, so a fault in a register passes.
