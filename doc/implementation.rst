@@ -403,6 +403,13 @@ core of ``mtf_rz_filter``, which stopped in global routing with congestion
 same way at both. The layouts made on the earlier budget are not carried
 over.
 
+Commit ``eee442f`` gives ``mtf_kf`` a 1,500 x 1,500 um die at a placement
+density of 0.30, because at 22 % the placer still packed its glue to the
+piece density of 0.48, and it gives ``mtf_stub_fmt`` a 60 % antenna margin
+after global routing. ``mtf_kf`` then passed global routing. Both runs and
+the wide ``mtf_ht`` were stopped in detailed routing, with the figures in
+the README's known issues.
+
 Units in pieces
 ~~~~~~~~~~~~~~~
 

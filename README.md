@@ -276,22 +276,34 @@ its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of the layout tree.
 
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
-  `mtf_stub_fmt`, with its tiles where `place_macro` puts them, reached 0
-  violations in its first detailed route and, after antenna repair of 33
-  nets, was still routing at 4 to 27 violations after 58 iterations when
-  this tree was written (`make pnr/mtf_stub_fmt` on `d5db7ac`). `mtf_kf`
-  stopped in global routing with congestion (GRT-0116) at 28 % utilization
-  and again at 22 % (`make pnr/mtf_kf`). The wide `mtf_ht` (`make
-  pnr/mtf_ht WIDE=1`) was in detailed routing. `mtf_z0_hist`, now
-  synthesized with the library's default wire-load model (55,701 cells
-  instead of 109,240, `doc/implementation.rst`, Layout), passed global
-  routing with no overflow and was in its first detailed-routing pass,
-  at 12,246 violations after 30 % of it, when this tree was written
-  (`make pnr/mtf_z0_hist` on `701ed86`).
+  Four layouts miss, each with its best figure. The third attempts ran on
+  `eee442f` and were stopped before landing, in detailed routing, to give
+  the machine to the CI run.
+  - `mtf_stub_fmt`: its first route on `d5db7ac` reached 0 violations and,
+    after the router's antenna repair of 33 nets, stayed at 4 to 27
+    violations for 58 iterations. With a 60 % antenna margin after global
+    routing it was at 3,223 violations after three iterations (`make
+    pnr/mtf_stub_fmt`). Best figure: 4 violations.
+  - `mtf_kf`: global routing stopped with congestion (GRT-0116) at 28 % and
+    at 22 % utilization. On a 1,500 x 1,500 um die at a density of 0.30 it
+    passed global routing and had 10,641 violations after the first
+    detailed-routing iteration (`make pnr/mtf_kf`).
+  - The wide `mtf_ht` had 4,865 violations after two iterations (`make
+    pnr/mtf_ht WIDE=1`).
+  - `mtf_z0_hist`, now synthesized with the library's default wire-load
+    model (55,701 cells instead of 109,240, `doc/implementation.rst`,
+    Layout), passed global routing with no overflow on `701ed86`. Its run
+    ended without a verdict in the first detailed-routing pass, at 12,246
+    violations after 30 % of it, and was not restarted (`make
+    pnr/mtf_z0_hist`).
 - The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
-  not been run on this budget. The small join with the vertex path passed
-  (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`), and its figures are
-  not yet in the timing table.
+  not been run to its end. On the loaded machine its parts took two hours
+  for four of the eleven (`mtf_ht_array` alone two hours), and it was
+  stopped to give the layouts the cores. The small join with the vertex
+  path passed and is the timing table.
+- The full-size synthesis counts of the larger units probably hold many
+  buffers that ABC adds for the wire-load model the library selects by
+  area (`doc/implementation.rst`, Layout). This has not been measured.
 - `mtf_track_sel`, `mtf_out` and `mtf_regs` have not been synthesized at
   full size since the vertex path was added (the table gives the earlier
   rows), and `mtf_z0_hist` has no full-size timing model in a join.
