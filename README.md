@@ -338,8 +338,12 @@ the port budget of the layout tree.
   benches and five proofs.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
-  `mtf_kf_engine`. The wide Hough array and `mtf_ht` have no result from a
-  full-size `WIDE=1` run. The wide `mtf_kf` with its engines as shells
+  `mtf_kf_engine`. The rerun of the wide Hough array (`make synth WIDE=1
+  SYNTH_TOP=mtf_ht_array`) was ended in ABC by the kernel's out-of-memory
+  killer beside the other runs, and `mtf_ht` was not started. An earlier
+  run of that target on the same RTL passed with 728,034 cells, 117,058
+  flops, 11,666,757 um^2 and +8.45 ns, but its reports did not survive, so
+  the table does not give it. The wide `mtf_kf` with its engines as shells
   (command of the engine row above) built the engine and then stopped in
   the glue synthesis. Yosys ended its techmap pass with an uncaught
   exception at a peak of 15.4 GB, so most likely on the 16 GB virtual
@@ -348,7 +352,7 @@ the port budget of the layout tree.
   wide twin, and it is not known whether the list or the wide glue takes
   the memory. The small wide
   `mtf_ht` (18,621 cells after synthesis, `make pnr/mtf_ht WIDE=1
-  PNR_STAGE=synth`) has not been laid out, and the full-size default
+  PNR_STAGE=synth`) has no finished layout (above), and the full-size default
   `mtf_ht_array` netlist was not proven unchanged by the wide build (the
   small `mtf_ht` and the full-size readout netlists are identical to those
   before it).
