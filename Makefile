@@ -878,16 +878,20 @@ mutants/eqy/%:
 # renamed, and a copy of the header in the same gate/ folder. A lemma of a
 # row (<id>_<name>.sby) reads the product RTL alone, so nothing is planted
 # for it. A proof passes when every task ends with DONE (PASS).
+# The 21 tasks of M03 (its full-size proof in a chain of stage proofs) took
+# 21 minutes beside the rest of CI, so that target gets 40.
+MUTANT_TIMEOUT.M03 := 2400
+
 mutants/sby/%:
 	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; : > $$log; \
 	if [ "$(firstword $(subst _, ,$*))" = "$*" ] && ! $(PYTHON) dv/mutants/run.py --plant-only \
 	  --copies build/mutants/eqy $* > $$log 2>&1; then \
 	  echo "FAIL mutants/sby/$* (mutant not planted, see $$log)"; exit 1; fi; \
-	(ulimit -v $(MUTANT_EQY_MEMORY); timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(MUTANT_JOBS) \
-	  --prefix build/mutants/eqy/$*/sby dv/mutants/$*.sby) >> $$log 2>&1 || rc=$$?; \
+	(ulimit -v $(MUTANT_EQY_MEMORY); timeout $(or $(MUTANT_TIMEOUT.$*),$(FORMAL_TIMEOUT)) $(SBY) -f \
+	  -j $(MUTANT_JOBS) --prefix build/mutants/eqy/$*/sby dv/mutants/$*.sby) >> $$log 2>&1 || rc=$$?; \
 	status=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $$log | sort -u | tr '\n' ' '); \
 	if [ $$rc -eq 0 ] && [ "$$status" = "PASS " ]; then echo "PASS mutants/sby/$*"; exit 0; fi; \
-	if [ $$rc -eq 124 ]; then why="timeout after $(FORMAL_TIMEOUT) s"; \
+	if [ $$rc -eq 124 ]; then why="timeout after $(or $(MUTANT_TIMEOUT.$*),$(FORMAL_TIMEOUT)) s"; \
 	elif [ -n "$$status" ]; then why="$${status% }"; else why="exit $$rc"; fi; \
 	echo "FAIL mutants/sby/$* ($$why, see $$log)"; exit 1
 

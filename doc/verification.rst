@@ -4058,7 +4058,10 @@ proofs.
      - 943 s
      - every check passed
 
-The proofs are held to ``FORMAL_TIMEOUT`` (1,200 s) of wall time. An
+The proofs are held to ``FORMAL_TIMEOUT`` (1,200 s) of wall time, except
+``mutants/sby/M03``, whose 21 tasks got 40 minutes after they ran past
+1,200 s beside the rest of ``.ci/run`` (the last task, the outputs, was
+then in its induction step). An
 earlier run of this schedule, with the layouts at the same priority as CI
 and other proofs and builds beside it (a load of about 25 on 8 cores),
 passed every other check but failed ``out_frames`` and ``contract_mtf_out``
