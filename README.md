@@ -82,11 +82,14 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `a2cc140`, printed `228 passed, 1
-failed` in 52 minutes (3,125 s, beside six layouts and two synthesis runs),
-against the aim of half an hour (`doc/verification.rst`, Continuous
-integration). The failure was `formal/link_rx_vote`, since split into five
-`formal/link_rx_vote_` proofs (see Known issues). The
+issues. The last run, on a clean clone of `a67a725`, printed `234 passed, 1
+failed` in 38 minutes (2,286 s, beside two synthesis runs), with
+`formal/link_rx_vote_mismatch_low` as its known failure, against the aim of
+half an hour (`doc/verification.rst`, Continuous integration). The failure
+was `mutants/sby/M03` at its 20-minute limit, with 20 of its 21 tasks
+passed and the last in its induction step. Its limit is now 40 minutes, and
+`make mutants/sby/M03` then passed alone in 7 minutes; `.ci/run` has not
+been run again since. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make vertex`,
 `make synth`, `make area/<unit>`, `make pnr`, `make gate` and
@@ -111,7 +114,7 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.9 % of lines (2,970 of 2,972), 99.0 % of branches (772 of 780), 55 of 55 cover points hit | at least 90 % each | `make coverage` with the wide cases (`doc/verification.rst`, Coverage) |
+| Line and branch coverage of `rtl/` over `make test` | 99.9 % of lines (2,967 of 2,969), 99.0 % of branches (772 of 780), 57 of 57 cover points hit | at least 90 % each | `make coverage` with the wide cases (`doc/verification.rst`, Coverage) |
 
 How the accuracy runs were made is in `doc/verification.rst` (Running), and
 the coverage of each unit and the points that no test reaches are in its
@@ -333,9 +336,9 @@ the port budget of the layout tree.
   array and refused it. Its equivalence with the array form is proven at
   the small size only (`make formal-once/track_sel_fields`, outside CI).
   At full size the change rests on the unit bench and the vertex cases.
-- The last `.ci/run` took 52 minutes on a loaded machine, over the aim of half an hour, after
-  the vertex and wide checks added two top-level bench builds, twelve unit
-  benches and five proofs.
+- The last `.ci/run` took 38 minutes beside two synthesis runs, over the
+  aim of half an hour. The proofs added with the mutant decisions and the
+  split vote proof take most of the rise.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
   `mtf_kf_engine`. The rerun of the wide Hough array (`make synth WIDE=1
