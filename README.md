@@ -337,8 +337,8 @@ the port budget of the layout tree.
   the small size only (`make formal-once/track_sel_fields`, outside CI).
   At full size the change rests on the unit bench and the vertex cases.
 - The last `.ci/run` took 38 minutes beside two synthesis runs, over the
-  aim of half an hour. The proofs added with the mutant decisions and the
-  split vote proof take most of the rise.
+  aim of half an hour. Its targets ran side by side: `test` 2,277 s,
+  `formal` 1,723 s, `mutants` 1,520 s and `elab` 757 s.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
   `mtf_kf_engine`. The rerun of the wide Hough array (`make synth WIDE=1
