@@ -79,6 +79,7 @@ TOP_CASES += reset_dp_dropped_before
 TOP_CASES += reset_dp_close
 TOP_CASES += reset_dp_overflow
 TOP_CASES += reset_dp_overflow_before
+TOP_CASES += reset_dp_overflow_start
 TOP_CASES += reset_dp_late_drop
 TOP_CASES += reset_dp_late_drop_before
 TOP_CASES += reset_apb_dropped
@@ -114,7 +115,7 @@ SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
 
 CASE_DIR := build/tb/cases
-CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh
+CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh dv/tests/event_counts.py
 
 # Cases of 1,000 events run longer than the default limit.
 top/full_rate top/cand_cap top/fit_full_load: RUN_TIMEOUT := 1800
@@ -140,6 +141,7 @@ $(CASE_DIR)/reset_dp_counts_before/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_counts_stubs/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_dropped_before/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_dp_overflow_before/gen.ok: dv/tests/cases/reset_dp_overflow.sh
+$(CASE_DIR)/reset_dp_overflow_start/gen.ok: dv/tests/cases/reset_dp_overflow.sh
 $(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.sh
 $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh

@@ -57,6 +57,12 @@ package mtf_scoreboard_pkg;
     logic [31:0] status_must;  // bits that must be set
     logic [31:0] status_may;  // bits that may be set
 
+    // MODEL COUNTS OF EACH EXPECTED FRAME, WHEN GIVEN
+    bit event_counts;
+    longint unsigned event_list_full[$];
+    longint unsigned event_fit_drop[$];
+    bit event_kf_sat[$];
+
     function new(slot_timer shared_timer);
       timer = shared_timer;
       frames_received = 0;
@@ -119,6 +125,10 @@ package mtf_scoreboard_pkg;
     function void start_phase(ref out_frame frames[$]);
       expected = frames;
       next = 0;
+      event_counts = 1'b0;
+      event_list_full.delete();
+      event_fit_drop.delete();
+      event_kf_sat.delete();
       header_first.delete();
       trailer_first.delete();
       trailer_cycle.delete();
@@ -139,7 +149,7 @@ package mtf_scoreboard_pkg;
       frame_open = 1'b0;
       drops_before(reset_low, dropped);
       for (int i = next; i < expected.size() && i < timer.windows.size(); i++)
-        cut_frame(expected[i], timer.windows[i].slot_start, reset_low,
+        cut_frame(expected[i], i, timer.windows[i].slot_start, reset_low,
                   dropped[i-next] && reset_low >= timer.windows[i].slot_start + CUT_DROP);
       note($sformatf("datapath reset at edge %0d: %0d of %0d expected frames output, %0d released",
                      reset_low, next, expected.size(), timer.windows.size()));
@@ -154,12 +164,11 @@ package mtf_scoreboard_pkg;
     endfunction
 
     // COUNTS OF AN EVENT CUT BY A DATAPATH RESET
-    function void cut_frame(out_frame frame, longint unsigned slot_start,
+    function void cut_frame(out_frame frame, int index, longint unsigned slot_start,
                             longint unsigned reset_low, bit dropped);
       int n;
       bit stubs_full;
       bit stubs_some;
-      bit due;
       if (reset_low >= slot_start + CUT_EVENT) add_count(REG_EVENT_CNT, 1, 1);
       if (reset_low >= slot_start + CUT_LANE)
         for (int lane = 0; lane < N_LANE; lane++)
@@ -179,22 +188,49 @@ package mtf_scoreboard_pkg;
         add_status(ST_EVT_DROP, 1'b1);
         frames_dropped++;
       end
-      if (!stubs_some) return;
-      due = reset_low >= slot_start + D_OUT;
+      flag_counts(frame, index, reset_low >= slot_start + D_OUT, stubs_some);
+    endfunction
+
+    // CAND_OVF_CNT, LIST_FULL_CNT, FIT_DROP_CNT and their STATUS bits, with
+    // TRACK_OVF and KF_SAT, of one event: the full count, or when only some
+    // is allowed, anything from nothing to the full count
+    function void flag_counts(out_frame frame, int index, bit full, bit some);
+      longint unsigned list_full;
+      longint unsigned fit_drop;
+      if (!some) return;
       if (frame.header[HEAD_CAND_OVF_BIT]) begin
-        add_count(REG_CAND_OVF_CNT, due, 1);
-        add_status(ST_CAND_OVF, due);
+        add_count(REG_CAND_OVF_CNT, full, 1);
+        add_status(ST_CAND_OVF, full);
       end
-      if (frame.header[HEAD_LIST_FULL_BIT]) begin
-        add_count(REG_LIST_FULL_CNT, due, UNBOUNDED);
-        add_status(ST_LIST_FULL, due);
+      if (frame.header[HEAD_TRACK_OVF_BIT]) add_status(ST_TRACK_OVF, full);
+
+      // The header flags bound the counts from below only, and the SAT bit
+      // misses a fit that was not selected.
+      if (!event_counts) begin
+        if (frame.header[HEAD_LIST_FULL_BIT]) begin
+          add_count(REG_LIST_FULL_CNT, full, UNBOUNDED);
+          add_status(ST_LIST_FULL, full);
+        end
+        if (frame.header[HEAD_FIT_DROP_BIT]) begin
+          add_count(REG_FIT_DROP_CNT, full, UNBOUNDED);
+          add_status(ST_FIT_DROP, full);
+        end
+        if (frame.header[HEAD_SAT_BIT]) add_status(ST_KF_SAT, full);
+        return;
       end
-      if (frame.header[HEAD_FIT_DROP_BIT]) begin
-        add_count(REG_FIT_DROP_CNT, due, UNBOUNDED);
-        add_status(ST_FIT_DROP, due);
+
+      // Model counts of the event
+      list_full = event_list_full[index];
+      fit_drop = event_fit_drop[index];
+      if (list_full != 0) begin
+        add_count(REG_LIST_FULL_CNT, full ? list_full : 0, list_full);
+        add_status(ST_LIST_FULL, full);
       end
-      if (frame.header[HEAD_TRACK_OVF_BIT]) add_status(ST_TRACK_OVF, due);
-      if (frame.header[HEAD_SAT_BIT]) add_status(ST_KF_SAT, due);
+      if (fit_drop != 0) begin
+        add_count(REG_FIT_DROP_CNT, full ? fit_drop : 0, fit_drop);
+        add_status(ST_FIT_DROP, full);
+      end
+      if (event_kf_sat[index]) add_status(ST_KF_SAT, full);
     endfunction
 
     function longint unsigned at_record(int index);
@@ -228,7 +264,7 @@ package mtf_scoreboard_pkg;
     endfunction
 
     // COUNTERS OF ONE EVENT
-    function void count_frame(out_frame frame, bit released, bit finished);
+    function void count_frame(out_frame frame, int index, bit released, bit finished);
       int n;
       add_count(REG_EVENT_CNT, released, 1);
       for (int lane = 0; lane < N_LANE; lane++)
@@ -241,20 +277,7 @@ package mtf_scoreboard_pkg;
         add_count(REG_STUB_DROP_CNT, released ? n : 0, n == CNT8_MAX ? UNBOUNDED : n);
         add_status(ST_STUB_DROP, released);
       end
-      if (frame.header[HEAD_CAND_OVF_BIT]) begin
-        add_count(REG_CAND_OVF_CNT, finished, 1);
-        add_status(ST_CAND_OVF, finished);
-      end
-      if (frame.header[HEAD_LIST_FULL_BIT]) begin
-        add_count(REG_LIST_FULL_CNT, finished, UNBOUNDED);
-        add_status(ST_LIST_FULL, finished);
-      end
-      if (frame.header[HEAD_FIT_DROP_BIT]) begin
-        add_count(REG_FIT_DROP_CNT, finished, UNBOUNDED);
-        add_status(ST_FIT_DROP, finished);
-      end
-      if (frame.header[HEAD_TRACK_OVF_BIT]) add_status(ST_TRACK_OVF, finished);
-      if (frame.header[HEAD_SAT_BIT]) add_status(ST_KF_SAT, finished);
+      flag_counts(frame, index, finished, 1'b1);
     endfunction
 
     // TIMING
@@ -368,7 +391,7 @@ package mtf_scoreboard_pkg;
         if (records_held(i, 1'b1) < RECORD_DEPTH)
           error($sformatf("frame %0d (event 0x%0h) dropped with %0d records held", i,
                           expected[i].event_id(), records_held(i, 1'b1)));
-        count_frame(expected[i], 1'b1, 1'b1);
+        count_frame(expected[i], i, 1'b1, 1'b1);
       end
       if (records_held(found, 1'b0) >= RECORD_DEPTH)
         error($sformatf("frame %0d (event 0x%0h) sent with %0d records held at S + %0d", found,
@@ -406,7 +429,7 @@ package mtf_scoreboard_pkg;
       open_index = found;
       tracks_sent = 0;
       frames_received++;
-      count_frame(expected[found], 1'b1, 1'b1);
+      count_frame(expected[found], found, 1'b1, 1'b1);
     endfunction
 
     function void track_beat(out_beat_t received);
@@ -566,7 +589,7 @@ package mtf_scoreboard_pkg;
       if (next < expected.size()) begin
         error($sformatf("%0d of %0d expected frames never received, first event 0x%0h",
                         expected.size() - next, expected.size(), expected[next].event_id()));
-        for (int i = next; i < expected.size(); i++) count_frame(expected[i], 1'b0, 1'b0);
+        for (int i = next; i < expected.size(); i++) count_frame(expected[i], i, 1'b0, 1'b0);
       end
       if (timer.windows.size() != expected.size())
         error($sformatf("bench timer released %0d events, model expects %0d frames",

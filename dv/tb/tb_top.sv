@@ -133,6 +133,7 @@ module tb_top;
   string post_exp_path;
   string counts_path;
   string post_counts_path;
+  string event_counts_path;
   longint unsigned watchdog_limit;
   bit verdict_done;
   logic [31:0] shadow[int unsigned];  // expected read value of each written address
@@ -146,12 +147,12 @@ module tb_top;
   longint unsigned exact_fit_drop;
   bit exact_kf_sat;
   bit cut_loaded;  // model counts of a first stimulus cut by rst_n alone
-  longint unsigned cut_list_full;
-  longint unsigned cut_fit_drop;
-  bit cut_kf_sat;
-  longint unsigned cut_list_full_min;  // header bounds when rst_n fell
+  longint unsigned cut_list_full_min;  // bounds when rst_n fell
+  longint unsigned cut_list_full_max;
   longint unsigned cut_fit_drop_min;
+  longint unsigned cut_fit_drop_max;
   bit cut_kf_sat_must;
+  bit cut_kf_sat_may;
   longint unsigned lane_watch_from;
   longint unsigned lane_watch_seen;
   logic [31:0] table_data;  // APB read forked from a reset case
@@ -421,7 +422,7 @@ module tb_top;
     // every fit pins KF_SAT. The events that rst_n alone cut may have set it.
     if (exact_loaded) begin
       sat_must = exact_kf_sat || (cut_loaded && cut_kf_sat_must);
-      sat_may = exact_kf_sat || (cut_loaded && cut_kf_sat);
+      sat_may = exact_kf_sat || (cut_loaded && cut_kf_sat_may);
       if (must[ST_KF_SAT] && !sat_may)
         error("bench: a selected track saturated, but the model's counts give no KF_SAT");
       must[ST_KF_SAT] = sat_must;
@@ -530,6 +531,89 @@ module tb_top;
     return 1'b1;
   endfunction
 
+  // The model's counts of each event of a first stimulus that rst_n alone
+  // cuts, one "EVENT <i> LIST_FULL_CNT <n> FIT_DROP_CNT <n> KF_SAT <0|1>"
+  // line per expected frame. Called with the stimulus totals in exact_*.
+  function automatic bit load_event_counts(string path, ref out_frame frames[$]);
+    int fd;
+    string line;
+    string words[$];
+    int values[4];
+    bit bad;
+    longint unsigned list_full[$];
+    longint unsigned fit_drop[$];
+    bit kf_sat[$];
+    longint unsigned list_total;
+    longint unsigned fit_total;
+    bit sat_any;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    bad = 1'b0;
+    while ($fgets(line, fd) > 0) begin
+      split(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 8 || words[0] != "EVENT" || words[2] != "LIST_FULL_CNT"
+          || words[4] != "FIT_DROP_CNT" || words[6] != "KF_SAT"
+          || !parse_decimal(words[1], values[0]) || !parse_decimal(words[3], values[1])
+          || !parse_decimal(words[5], values[2]) || !parse_decimal(words[7], values[3])
+          || values[0] != list_full.size() || values[3] > 1) begin
+        error($sformatf("%s: bad line %s", path, line));
+        bad = 1'b1;
+        continue;
+      end
+      list_full.push_back(values[1]);
+      fit_drop.push_back(values[2]);
+      kf_sat.push_back(values[3] != 0);
+    end
+    $fclose(fd);
+    if (bad) return 1'b0;
+
+    // Agreement with the stimulus totals and the expected headers
+    if (list_full.size() != frames.size()) begin
+      error($sformatf("bench: %s gives %0d events, the model expects %0d frames", path,
+                      list_full.size(), frames.size()));
+      return 1'b0;
+    end
+    list_total = 0;
+    fit_total = 0;
+    sat_any = 1'b0;
+    foreach (frames[i]) begin
+      list_total += list_full[i];
+      fit_total += fit_drop[i];
+      sat_any |= kf_sat[i];
+      if (frames[i].header[HEAD_LIST_FULL_BIT] != (list_full[i] != 0)
+          || frames[i].header[HEAD_FIT_DROP_BIT] != (fit_drop[i] != 0)
+          || (frames[i].header[HEAD_SAT_BIT] && !kf_sat[i])) begin
+        error($sformatf("bench: %s disagrees with the flags of expected frame %0d", path, i));
+        bad = 1'b1;
+      end
+    end
+    if (list_total != exact_list_full || fit_total != exact_fit_drop
+        || sat_any != exact_kf_sat) begin
+      error($sformatf("bench: %s sums to %0d, %0d and %0d, the stimulus gives %0d, %0d and %0d",
+                      path, list_total, fit_total, sat_any, exact_list_full, exact_fit_drop,
+                      exact_kf_sat));
+      bad = 1'b1;
+    end
+    if (bad) return 1'b0;
+    sb.event_list_full = list_full;
+    sb.event_fit_drop = fit_drop;
+    sb.event_kf_sat = kf_sat;
+    sb.event_counts = 1'b1;
+    note($sformatf("%s: counts of %0d events", path, frames.size()));
+    return 1'b1;
+  endfunction
+
+  // Bounds of the model's counts once rst_n alone has cut the first stimulus
+  function automatic void keep_cut_counts();
+    cut_list_full_min = sb.count_min[REG_LIST_FULL_CNT];
+    cut_list_full_max = sb.count_max[REG_LIST_FULL_CNT];
+    cut_fit_drop_min = sb.count_min[REG_FIT_DROP_CNT];
+    cut_fit_drop_max = sb.count_max[REG_FIT_DROP_CNT];
+    cut_kf_sat_must = sb.status_must[ST_KF_SAT];
+    cut_kf_sat_may = sb.status_may[ST_KF_SAT];
+  endfunction
+
   function automatic void exact_count(int unsigned addr, longint unsigned value);
     if (value < sb.count_min[addr] || value > sb.count_max[addr])
       error($sformatf("bench: model count %0d of %s lies outside %0d to %0d from the headers",
@@ -538,8 +622,9 @@ module tb_top;
     sb.count_max[addr] = value;
   endfunction
 
-  // The events cut by rst_n alone counted at least their header bound when
-  // the reset came and at most the model's count of the whole first stimulus.
+  // The counts of the first stimulus when rst_n alone cut it, from the
+  // model's counts of each event and the reset rules, plus the model's count
+  // of the second stimulus.
   function automatic void cut_count(int unsigned addr, longint unsigned cut_min,
                                     longint unsigned cut_max, longint unsigned after);
     if (cut_max < cut_min)
@@ -555,8 +640,8 @@ module tb_top;
   function automatic void apply_exact_counts();
     if (!exact_loaded) return;
     if (cut_loaded) begin
-      cut_count(REG_LIST_FULL_CNT, cut_list_full_min, cut_list_full, exact_list_full);
-      cut_count(REG_FIT_DROP_CNT, cut_fit_drop_min, cut_fit_drop, exact_fit_drop);
+      cut_count(REG_LIST_FULL_CNT, cut_list_full_min, cut_list_full_max, exact_list_full);
+      cut_count(REG_FIT_DROP_CNT, cut_fit_drop_min, cut_fit_drop_max, exact_fit_drop);
     end else begin
       exact_count(REG_LIST_FULL_CNT, exact_list_full);
       exact_count(REG_FIT_DROP_CNT, exact_fit_drop);
@@ -1342,15 +1427,13 @@ module tb_top;
     require(pre.write_addr == post.write_addr && pre.write_data == post.write_data,
             "use the same configuration before and after the reset");
     require(count_tracks(pre_frames) != 0, "give tracks before the reset");
-    if (!registers) begin
-      cut_loaded = load_counts(counts_path);
-      cut_list_full = exact_list_full;
-      cut_fit_drop = exact_fit_drop;
-      cut_kf_sat = exact_kf_sat;
-    end
+    if (!registers) cut_loaded = load_counts(counts_path);
     watchdog_limit = cycle + run_length(pre) + run_length(post);
     apply_config(pre, 1'b0);
     sb.start_phase(pre_frames);
+    if (cut_loaded)
+      require(load_event_counts(event_counts_path, pre_frames),
+              "come with the model's counts of each event before the reset");
     first_slot = cycle + CONFIG_GAP;
     pre.schedule(first_slot);
 
@@ -1432,11 +1515,7 @@ module tb_top;
       sb.register_reset();
       timer.enabled = 1'b0;
       forget_registers();
-    end else begin
-      cut_list_full_min = sb.count_min[REG_LIST_FULL_CNT];
-      cut_fit_drop_min = sb.count_min[REG_FIT_DROP_CNT];
-      cut_kf_sat_must = sb.status_must[ST_KF_SAT];
-    end
+    end else keep_cut_counts();
     exact_loaded = load_counts(post_counts_path);
     if (exact_case(case_name))
       require(exact_loaded && (cut_loaded || registers),
@@ -2169,6 +2248,8 @@ module tb_top;
     if (!$value$plusargs("exp2=%s", post_exp_path)) post_exp_path = {base, "_post.exp"};
     if (!$value$plusargs("counts=%s", counts_path)) counts_path = {base, ".cnt"};
     if (!$value$plusargs("counts2=%s", post_counts_path)) post_counts_path = {base, "_post.cnt"};
+    if (!$value$plusargs("event_counts=%s", event_counts_path))
+      event_counts_path = {base, "_events.cnt"};
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 200000;
     if (!stim_case(case_name) && case_name != "apb_regs" && case_name != "apb_back_to_back"
         && case_name != "reset_dp"
@@ -2285,7 +2366,8 @@ module tb_top;
   endfunction
 
   function automatic bit overflow_case(string name);
-    return name == "reset_dp_overflow" || name == "reset_dp_overflow_before";
+    return name == "reset_dp_overflow" || name == "reset_dp_overflow_before"
+        || name == "reset_dp_overflow_start";
   endfunction
 
   function automatic bit late_drop_case(string name);
@@ -2295,18 +2377,6 @@ module tb_top;
   function automatic bit flagged(out_frame frame);
     return frame.header[HEAD_CAND_OVF_BIT] || frame.header[HEAD_LIST_FULL_BIT]
         || frame.header[HEAD_FIT_DROP_BIT];
-  endfunction
-
-  // True when every event of the first stimulus whose header has the flag
-  // was output or is due by the reset, so that the model's count of the
-  // whole stimulus is the count the reset must leave.
-  function automatic bit flag_all_due(ref out_frame frames[$], input int flag_bit,
-                                      input int output_next, input longint unsigned reset_low);
-    foreach (frames[i])
-      if (i >= output_next && frames[i].header[flag_bit]
-          && (i >= timer.windows.size() || reset_low < timer.windows[i].slot_start + D_OUT))
-        return 1'b0;
-    return 1'b1;
   endfunction
 
   task automatic wait_window(int index);
@@ -2334,8 +2404,6 @@ module tb_top;
     bit open_before;
     bit registers;  // presetn falls
     bit both_low;
-    bit list_due;
-    bit fit_due;
     registers = case_name == "reset_apb_dropped" || case_name == "reset_both_dropped";
     both_low = case_name == "reset_both_dropped";
     dropping = case_name == "reset_dp_dropped" || case_name == "reset_dp_dropped_before"
@@ -2350,13 +2418,13 @@ module tb_top;
     if (!registers) begin
       cut_loaded = load_counts(counts_path);
       require(cut_loaded, "come with the model's counts of the first stimulus");
-      cut_list_full = exact_list_full;
-      cut_fit_drop = exact_fit_drop;
-      cut_kf_sat = exact_kf_sat;
     end
     watchdog_limit = cycle + run_length(pre) + run_length(post);
     apply_config(pre, 1'b0);
     sb.start_phase(pre_frames);
+    if (cut_loaded)
+      require(load_event_counts(event_counts_path, pre_frames),
+              "come with the model's counts of each event before the reset");
     first_slot = cycle + CONFIG_GAP;
     pre.schedule(first_slot);
 
@@ -2365,8 +2433,9 @@ module tb_top;
     cut_offset = CUT_LANE;
     if (case_name == "reset_dp_counts_before") cut_offset = CUT_LANE - 1;
     if (case_name == "reset_dp_counts_stubs") cut_offset = CUT_STUB_FULL;
-    if (overflow_case(case_name))
-      cut_offset = case_name == "reset_dp_overflow_before" ? D_OUT - 1 : D_OUT;
+    if (overflow_case(case_name)) cut_offset = D_OUT;
+    if (case_name == "reset_dp_overflow_before") cut_offset = D_OUT - 1;
+    if (case_name == "reset_dp_overflow_start") cut_offset = 0;
     if (late_drop_case(case_name))
       cut_offset = case_name == "reset_dp_late_drop_before" ? CUT_STUB_FULL - 1 : CUT_STUB_FULL;
     if (dropping) begin
@@ -2423,8 +2492,6 @@ module tb_top;
     open_before = sb.frame_open;
     abort_owed = open_before && !both_low;
     dropped_before = sb.frames_dropped;
-    list_due = flag_all_due(pre_frames, HEAD_LIST_FULL_BIT, output_next, low_edge);
-    fit_due = flag_all_due(pre_frames, HEAD_FIT_DROP_BIT, output_next, low_edge);
     sb.datapath_reset(low_edge, both_low);
     dropped_before = sb.frames_dropped - dropped_before;
     frames_before = sb.frames_received;
@@ -2434,13 +2501,7 @@ module tb_top;
       timer.enabled = 1'b0;
       forget_registers();
     end
-    if (!registers && list_due && cut_list_full > sb.count_min[REG_LIST_FULL_CNT])
-      sb.count_min[REG_LIST_FULL_CNT] = cut_list_full;
-    if (!registers && fit_due && cut_fit_drop > sb.count_min[REG_FIT_DROP_CNT])
-      sb.count_min[REG_FIT_DROP_CNT] = cut_fit_drop;
-    cut_list_full_min = sb.count_min[REG_LIST_FULL_CNT];
-    cut_fit_drop_min = sb.count_min[REG_FIT_DROP_CNT];
-    cut_kf_sat_must = sb.status_must[ST_KF_SAT];
+    if (!registers) keep_cut_counts();
     exact_loaded = load_counts(post_counts_path);
     require(exact_loaded, "come with the model's counts after the reset");
     release_edge = low_edge + RESET_CYCLES;
@@ -2469,8 +2530,9 @@ module tb_top;
               "cut two events with lane errors and dropped stubs before their frames");
     end
     if (overflow_case(case_name)) begin
-      // The cut event alone carries the flags, so the counts are exact at S + D_OUT
-      require(output_next == cut_event && pre_frames[cut_event].header[HEAD_CAND_OVF_BIT]
+      // The cut event alone carries the flags, so the counts are exact at S + D_OUT and at S
+      require((cut_offset == 0 ? output_next < cut_event : output_next == cut_event)
+              && pre_frames[cut_event].header[HEAD_CAND_OVF_BIT]
               && pre_frames[cut_event].header[HEAD_LIST_FULL_BIT],
               "cut an event with a candidate overflow and a full list before its header");
       foreach (pre_frames[i])

@@ -12,4 +12,5 @@ python3 model/toysim.py --events 10 --seed 76 --muons 10 --noise 100 --out "$dir
 python3 model/mtf_model.py "$dir/stim.hex" --out "$dir/stim.exp"
 python3 model/mtf_model.py "$dir/stim_post.hex" --out "$dir/stim_post.exp"
 python3 model/case_stim.py counts --stim "$dir/stim.hex" > "$dir/stim.cnt"
+python3 dv/tests/event_counts.py "$dir/stim.hex" > "$dir/stim_events.cnt"
 python3 model/case_stim.py counts --stim "$dir/stim_post.hex" > "$dir/stim_post.cnt"
