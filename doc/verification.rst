@@ -88,6 +88,13 @@ its name unless a plusarg names them:
      - ``X_post.cnt``
      - The same counts for the events after a reset in mid-traffic, or for
        the second run of ``vtx_weights_runs``
+   * - ``+event_counts``
+     - ``X_events.cnt``
+     - The same counts for each event of ``X.hex``, one
+       ``EVENT <i> LIST_FULL_CNT <n> FIT_DROP_CNT <n> KF_SAT <0|1>`` line per
+       released event, written by ``dv/tests/event_counts.py`` from the
+       model. Every case in which ``rst_n`` alone cuts the first stimulus
+       needs it
    * - ``+stall_seed``
      - none
      - Seed of the random ``tready`` pattern. A case with random stalls
@@ -101,7 +108,7 @@ its name unless a plusarg names them:
    * - ``+cut_event``, ``+cut_offset``
      - the case's own
      - Event of the first stimulus and edge after its ``S`` at which a
-       reset rule case (``reset_dp_counts`` and the eleven after it in
+       reset rule case (``reset_dp_counts`` and the twelve after it in
        ``dv/cases.mk``) samples its reset input low, for probing the edges
        of the count rules by hand. The case's purpose checks may then fail
    * - ``+trace``
@@ -202,13 +209,15 @@ Checks
   received beats. The range is exact when no reset cut the run. For an event
   that ``rst_n`` cut before its frame was sent, the bench applies the table
   of the interface specification (Resets, Counts of events cut by a reset)
-  to ``L0`` and the event's slot start in the bench timer. ``EVENT_CNT``,
-  ``LANE_ERR_CNT`` and ``EVT_DROP_CNT`` are then exact, and the other counts
-  are exact outside the edges where the table allows a part.
-  ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` count stub matches and fit jobs, so
-  the headers only bound them from below, and the case's counts file from
-  the model gives their values (see `Test plan`_). ``LATE_FRAME_CNT`` must
-  equal the bench timer's count.
+  to ``L0`` and the event's slot start in the bench timer. Every count is
+  then exact where the table gives the full count or nothing, and lies
+  between nothing and the event's full count where it gives a part.
+  ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` count stub matches and fit jobs,
+  and ``KF_SAT`` follows fits that were not selected, so the headers cannot
+  give them. Their full count for each event comes from the model's counts
+  of each event (``+event_counts``), which must agree with the headers'
+  flags and add up to the stimulus counts file (see `Test plan`_).
+  ``LATE_FRAME_CNT`` must equal the bench timer's count.
 - The first header after a reset must have ``DROPPED`` 0 unless the output
   dropped an event after the reset. The events dropped before an ``rst_n``
   reset are found from the records held when each reached ``S + 46``.
@@ -316,21 +325,25 @@ discarded. The cases with ``tready`` low check that exactly one abort trailer
 was sent after the reset, or none when both inputs were low together.
 
 Every reset case checks that both streams close at ``L0`` and that an abort
-trailer owed is on the port at the edge after ``E2``. Twelve more cases
+trailer owed is on the port at the edge after ``E2``. Thirteen more cases
 place the reset at a chosen edge against the slot start ``S`` of one event
 of the first stimulus, so that the rules of the interface specification
-(Resets) are met exactly at their edges. Ten of them lower ``rst_n`` alone.
+(Resets) are met exactly at their edges. Eleven of them lower ``rst_n``
+alone.
 ``tready`` is high from ``E0`` on, so an abort trailer owed must be taken at
 ``E2 + 1``. At the end the bench prints ``EVENT_CNT``, ``STUB_DROP_CNT``,
 ``EVT_DROP_CNT``, ``CAND_OVF_CNT``, ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and
 every ``LANE_ERR_CNT`` with the expected range.
 
-For ``STUB_DROP_CNT`` and the counts of the ``S + D_OUT`` row, the table of
-the specification gives a part, anything from nothing to the full count, one
-edge before the full-count bound. At that edge a case can only fail by
-counting more than the full count or by counting another event, so each
-stimulus below keeps the flag or the drop out of the events after the cut
-one.
+For ``STUB_DROP_CNT`` and the counts of the ``S + D_OUT`` row the table of
+the specification gives a part, anything from nothing to the full count,
+from ``S + 1`` to one edge before the full-count bound. The cases one edge
+before a bound sit on the last edge of that part, where a case can only
+fail by counting more than the full count or by counting another event, so
+each stimulus below keeps the flag or the drop out of the events after the
+cut one. At ``S`` and before, and from the full-count bound on, the bench
+expects exactly nothing or exactly the full count, for every count of the
+table.
 
 - ``reset_dp_counts`` has a lane error in every event from event 5 to
   event 18, of every kind but a late frame, and one stub per event on a bank
@@ -363,6 +376,10 @@ one.
   the model's count of refused matches (6) and both ``STATUS`` bits set.
 - ``reset_dp_overflow_before`` runs the same stimulus with the reset one
   edge earlier, where both counts may be anything from 0 to the full count.
+- ``reset_dp_overflow_start`` runs it with the reset sampled low at ``S`` of
+  event 12, so ``CAND_OVF_CNT`` and ``LIST_FULL_CNT`` must be 0 and neither
+  ``STATUS`` bit may be set. The events between the last frame sent and
+  event 12 are cut inside their part, and none of them has a flag.
 - ``reset_dp_late_drop`` sends lane 5 eight cycles behind the other lanes
   with 32 stubs, and in events 0 to 12 its last stub is on a bank that lane
   5 does not own. That stub arrives in cycle ``S + 31``, so it cannot be
@@ -383,6 +400,9 @@ drops a fit job, because a full event of 48 fits starts every fit before its
 deadline at every phase of the calendar (``fit_full_load``,
 ``fit_load_phases``). The ``S + D_OUT`` rule of ``FIT_DROP_CNT`` and
 ``STATUS.FIT_DROP`` is therefore untested at the top level.
+No event cut by a reset case sets ``TRACK_OVF`` or ``KF_SAT`` either, so
+the bench checks the rule of those two ``STATUS`` bits only where the
+events owe nothing.
 
 The interface specification defines ``DROPPED`` after a ``presetn`` reset
 only through the rule that ``presetn`` has every effect of ``rst_n``. The
@@ -836,15 +856,17 @@ run sees. The reset cases need a second file for the events after the reset
   ``STATUS``, so only the events after it are counted, and the check is
   exact.
 - A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
-  ``reset_dp_edges`` and the ten ``rst_n`` reset rule cases) keeps them. The
-  counts of an event cut in flight follow the table of the interface
-  specification (Resets). ``LIST_FULL_CNT`` and ``FIT_DROP_CNT`` of the
-  first stimulus then lie between the header bound when the reset came and
-  the model's count of the whole first stimulus. In a reset rule case the
-  lower bound is the model's count when every event that flags the count
-  was sent or due by the reset. ``KF_SAT`` must be set when a header
-  before the reset flagged it, and may be set when the model saturates a fit
-  of the first stimulus.
+  ``reset_dp_edges``, the eleven ``rst_n`` reset rule cases,
+  ``vtx_reset_fill`` and ``vtx_reset_wait``) keeps them. The counts of an
+  event cut in flight follow the table of the interface specification
+  (Resets), and an event sent before the reset counts in full. The full
+  ``LIST_FULL_CNT``, ``FIT_DROP_CNT`` and ``KF_SAT`` of each event of the
+  first stimulus come from a third file (``X_events.cnt``), which
+  ``dv/tests/event_counts.py`` writes from the model's results for each
+  event. The bench checks that it adds up to ``X.cnt`` and agrees with the
+  ``LIST_FULL``, ``FIT_DROP`` and ``SAT`` flags of the expected headers.
+  ``KF_SAT`` must then be set when an event that counts in full saturated a
+  fit, and may be set when an event cut inside its part did.
 
 ``vtx_weights_runs`` has a second file for its second run, which follows the
 first with no reset, so the counters and ``STATUS`` carry the first run's
@@ -1356,6 +1378,11 @@ vector generator on 20 runs of 20 overlapping events each.
      - As ``reset_dp_overflow``, one edge earlier: both counts from 0 to the
        full count
      - Passes in ``make top/reset_dp_overflow_before``
+   * - ``reset_dp_overflow_start``
+     - As ``reset_dp_overflow``, at ``S``: ``CAND_OVF_CNT`` and
+       ``LIST_FULL_CNT`` 0, neither ``STATUS`` bit set
+     - Passes in ``make top/reset_dp_overflow_start``, not yet run by
+       ``.ci/run``
    * - ``reset_dp_late_drop``
      - ``rst_n`` alone at ``S + 46`` of an event whose dropped stub is the
        last of a lane 8 cycles late: ``STUB_DROP_CNT`` exactly 13
