@@ -671,7 +671,7 @@ FORMAL_TIMEOUT ?= 1200
 # The proofs that took longest alone (make formal/<proof>) are listed first,
 # so that they start first under make -j.
 FORMAL_LONG := link_rx_vote_mismatch_low link_rx_vote_close link_rx_vote_cover out_frames \
-  ht_readout_once contract_mtf_ht contract_mtf_ht_wide ht_readout_once_wide link_rx_relock \
+  ht_readout_once contract_mtf_ht contract_mtf_ht_wide ht_readout_once_wide \
   kf_retire contract_mtf_stub_collect contract_mtf_link_rx event_once contract_mtf_stub_buf \
   contract_mtf_out
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))

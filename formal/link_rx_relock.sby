@@ -1,8 +1,13 @@
+[tasks]
+start
+tag
+
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -DMTF_SMALL --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v link_rx_relock_prop.sv relock_bind.sv
@@ -15,8 +20,12 @@ prep -top mtf_link_rx
 flatten
 opt -full
 setundef -undriven -anyseq
+# One property per task, each with every invariant
 chformal -lower
-select -assert-count 2 t:$assert
+start: delete t:$assert n:*.raw_tag_on_timer %i
+tag: delete t:$assert n:*.raw_start_on_timer %i
+select -assert-count 24 t:$assert
+select -assert-count 23 t:$assert n:*.inv_* %i
 select -set coi t:$check t:$assert %u t:$assume %u %ci*
 delete @coi %n
 opt_clean
@@ -32,6 +41,37 @@ bind mtf_link_rx link_rx_relock_prop u_relock_prop (
     .cfg_relock   (cfg_relock),
     .m_raw_start  (m_raw_start),
     .m_raw_tag    (m_raw_tag)
+);
+
+bind mtf_link_rx link_rx_relock_inv u_relock_inv (
+    .clk           (clk),
+    .init          (u_relock_prop.init_reg),
+    .header        (u_relock_prop.header_reg),
+    .model_locked  (u_relock_prop.locked_reg),
+    .model_phase   (u_relock_prop.phase_reg),
+    .model_tag     (u_relock_prop.tag_reg),
+    .model_released(u_relock_prop.released_reg),
+    .model_hit     (u_relock_prop.hit_reg),
+    .model_seen    (u_relock_prop.seen_reg),
+    .model_miss    (u_relock_prop.miss_reg),
+    .model_pending (u_relock_prop.pending_reg),
+    .model_since   (u_relock_prop.since_release_reg),
+    .locked        (locked_reg),
+    .phase         (phase_reg),
+    .slot_par      (slot_par_reg),
+    .miss          (miss_reg),
+    .win_hit       (win_hit_reg),
+    .unlock_pending(unlock_pending_reg),
+    .release_event (release_reg),
+    .release_count (release_count_reg),
+    .pop_active    (pop_active_reg),
+    .pop_par       (pop_par_reg),
+    .pop_tag       (pop_tag_reg),
+    .start_pipe    (start_pipe_reg),
+    .raw_tag       (raw_tag_reg),
+    .in_valid      ({g_lane[1].u_lane.in_valid_reg, g_lane[0].u_lane.in_valid_reg}),
+    .in_data       ({g_lane[1].u_lane.in_data_reg, g_lane[0].u_lane.in_data_reg}),
+    .flag_hdr      ({g_lane[1].u_lane.flag_hdr_reg, g_lane[0].u_lane.flag_hdr_reg})
 );
 
 [files]

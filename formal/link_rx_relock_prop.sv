@@ -144,3 +144,167 @@ module link_rx_relock_prop (
   end
 
 endmodule
+
+// INDUCTION INVARIANTS
+// The unit's timer, header flags and start pipeline as functions of the
+// wrapper's slot timer, for the k-induction tasks.
+
+module link_rx_relock_inv (
+    clk,
+    init,
+    header,
+    model_locked,
+    model_phase,
+    model_tag,
+    model_released,
+    model_hit,
+    model_seen,
+    model_miss,
+    model_pending,
+    model_since,
+    locked,
+    phase,
+    slot_par,
+    miss,
+    win_hit,
+    unlock_pending,
+    release_event,
+    release_count,
+    pop_active,
+    pop_par,
+    pop_tag,
+    start_pipe,
+    raw_tag,
+    in_valid,
+    in_data,
+    flag_hdr
+);
+
+  `include "mtf_defs.vh"
+
+  localparam integer PHASE_W = 6;
+  localparam integer SINCE_W = 8;
+  localparam integer MISS_W = 3;
+  localparam integer MISS_UNLOCK = 4;
+  localparam integer WIN_CLOSE = SKEW_MAX;
+  localparam integer WIN_OPEN = EVENT_PERIOD - SKEW_MAX;
+  localparam integer RAW_DELAY = SLOT_START + L_IN - L_FMT - 1 - WIN_CLOSE;
+  localparam integer FLIGHT_LAST = EVENT_PERIOD + 1;  // pop ends after the next pop switch
+  localparam integer CLOSE_SINCE = EVENT_PERIOD;
+  localparam integer PAR_SINCE = EVENT_PERIOD - WIN_CLOSE;  // slot parity toggled from here on
+
+  input logic clk;
+  input logic init;
+  input logic [N_LANE-1:0] header;
+  input logic model_locked;
+  input logic [PHASE_W-1:0] model_phase;
+  input logic [TAG_W-1:0] model_tag;
+  input logic model_released;
+  input logic model_hit;
+  input logic [N_LANE-1:0] model_seen;
+  input logic [MISS_W-1:0] model_miss;
+  input logic model_pending;
+  input logic [SINCE_W-1:0] model_since;
+  input logic locked;
+  input logic [PHASE_W-1:0] phase;
+  input logic slot_par;
+  input logic [1:0] miss;
+  input logic win_hit;
+  input logic unlock_pending;
+  input logic release_event;
+  input logic [TAG_W-1:0] release_count;
+  input logic pop_active;
+  input logic pop_par;
+  input logic [TAG_W-1:0] pop_tag;
+  input logic start_pipe;
+  input logic [TAG_W-1:0] raw_tag;
+  input logic [N_LANE-1:0] in_valid;
+  input logic [N_LANE-1:0][LANE_DATA_W-1:0] in_data;
+  input logic [N_LANE-1:0][1:0] flag_hdr;
+
+  // MODEL VIEW
+  // After a release the unit's phase runs on until its pop ends, whatever
+  // the lock, so the phase follows the cycles since the release.
+  logic [N_LANE-1:0] in_header;
+  logic model_window;
+  logic release_now;
+  logic flight;
+  logic popping;
+  logic [PHASE_W:0] flight_sum;
+  logic [PHASE_W-1:0] flight_phase;
+  logic window_par;
+  logic [1:0] closing;
+
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_in_header
+    assign in_header[lane] = in_valid[lane] &&
+        in_data[lane][BEAT_TYPE_LSB+:2] == BEAT_HEADER;
+  end
+
+  assign model_window = model_locked &&
+      (model_phase >= PHASE_W'(WIN_OPEN) || model_phase <= PHASE_W'(WIN_CLOSE));
+  assign release_now = model_released && model_since == SINCE_W'(1);
+  assign flight = model_released && model_since <= SINCE_W'(FLIGHT_LAST);
+  assign popping = flight && !release_now;
+  assign flight_sum = (PHASE_W + 1)'(WIN_CLOSE) + (PHASE_W + 1)'(model_since);
+  assign flight_phase = flight_sum >= (PHASE_W + 1)'(EVENT_PERIOD) ?
+      PHASE_W'(flight_sum - (PHASE_W + 1)'(EVENT_PERIOD)) : PHASE_W'(flight_sum);
+  assign window_par = phase >= PHASE_W'(WIN_OPEN) ? !slot_par : slot_par;
+
+  for (genvar par = 0; par < 2; par++) begin : g_closing
+    assign closing[par] = model_released && model_since <= SINCE_W'(CLOSE_SINCE) &&
+        (release_now ? slot_par == 1'(par) : pop_par == 1'(par));
+  end
+
+  // TIMER
+  always_comb begin
+    if (!init) begin
+      inv_header : assert (header == in_header);
+      inv_locked : assert (locked == model_locked);
+      inv_model_phase : assert (!model_locked || model_phase < PHASE_W'(EVENT_PERIOD));
+      inv_phase : assert (!model_locked || phase == model_phase);
+      inv_miss : assert (!model_locked ||
+          (model_miss < MISS_W'(MISS_UNLOCK) && miss == model_miss[1:0]));
+      inv_hit : assert (win_hit == model_hit && model_hit == (model_seen != '0));
+      inv_pending : assert (unlock_pending == model_pending);
+      inv_model_window : assert (model_window || (model_seen == '0 && !model_pending));
+    end
+  end
+
+  // RELEASE AND START
+  always_comb begin
+    if (!init) begin
+      inv_since : assert (!model_released || model_since != '0);
+      inv_release : assert (release_event == release_now);
+      inv_pop_active : assert (release_now || pop_active == flight);
+      inv_flight_phase : assert (!flight || phase == flight_phase);
+      inv_pop_par : assert (!popping ||
+          pop_par == (model_since < SINCE_W'(PAR_SINCE) ? slot_par : !slot_par));
+      inv_release_count : assert (release_count + TAG_W'(release_event) == model_tag);
+      inv_pop_tag : assert (!popping || pop_tag == model_tag - 1'b1);
+      inv_start_pipe : assert (start_pipe ==
+          (model_released && model_since == SINCE_W'(RAW_DELAY - 1)));
+      inv_raw_tag : assert (!(model_released && model_since >= SINCE_W'(RAW_DELAY)) ||
+                            raw_tag == model_tag - 1'b1);
+    end
+  end
+
+  // HEADER FLAGS
+  // A flag is set only in its own open window and until the close of its
+  // released event.
+  for (genvar lane = 0; lane < N_LANE; lane++) begin : g_flag
+    for (genvar par = 0; par < 2; par++) begin : g_par
+      always_comb begin
+        if (!init) begin
+          inv_flag_set : assert (!flag_hdr[lane][par] ||
+              (model_window && window_par == 1'(par)) || closing[par]);
+        end
+      end
+    end
+    always_comb begin
+      if (!init) begin
+        inv_flag_window : assert (!model_window || flag_hdr[lane][window_par] == model_seen[lane]);
+      end
+    end
+  end
+
+endmodule
