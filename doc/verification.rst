@@ -2136,9 +2136,10 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        comes otherwise (``raw_start_on_timer``, ``raw_tag_on_timer``). The
        wrapper follows the slot timer rules itself (see
        `Slot timer with unlock`_).
-     - abc pdr, prove
-     - PASS
-     - 4.1 min
+     - smtbmc yices, prove, k-induction depth 2 with invariants, one task
+       per property (``start``, ``tag``)
+     - PASS (both tasks)
+     - 3 s
    * - ``link_rx_vote_close``
      - ``mtf_link_rx`` at full size (12 lanes, without ``MTF_SMALL``) with
        the cut of ``contract_mtf_link_rx``. Lanes 0 to 5 may send headers
@@ -2786,9 +2787,32 @@ ignored, because the lanes drop every beat while ``CTRL.EN`` is 0. A first
 form of the wrapper let such a header join, and a ``bmc`` run failed at
 step 50.
 
-The proof has no invariants and ``abc pdr`` decides it. Three deliberate
-test bugs in copies of ``mtf_link_rx.v`` were run against it with ``abc
-bmc3`` to 200 steps, and each fails it:
+The proof is a k-induction in two tasks, ``start`` for
+``raw_start_on_timer`` and ``tag`` for ``raw_tag_on_timer``. Both tasks
+carry the ``inv_`` invariants of ``link_rx_relock_inv``, a second module in
+the wrapper file that is bound next to it:
+
+- The input register headers are the wrapper's delayed port headers, and
+  the lock, miss count, window hit and pending unlock of the unit equal the
+  wrapper's. While locked the two phases are equal.
+- From a release to the end of its pop (37 cycles after it), the unit's
+  phase is the window end plus the cycles since the release, modulo the
+  period, locked or not.
+  The release, pop, pop parity, start pipeline, release count, pop tag and
+  raw tag follow the cycles since the release and the wrapper's tag.
+- A header flag is set only in the open window of its parity, where it
+  equals the wrapper's seen flag, or until the close of the released event
+  of that parity.
+
+Without the invariants, ``abc pdr`` needed about 160 frames for both
+properties and took 5.2 minutes of CPU in ``make formal/link_rx_relock``
+alone at a load of 12 to 17, and in a CI run beside seven other jobs it
+reached the 20-minute limit. Split by property (``sby`` run directly) it
+still took 3.2 minutes of CPU for ``raw_start_on_timer``. With the invariants
+``make formal/link_rx_relock`` takes 3 s for both tasks. Before the
+invariants were added, three deliberate test bugs in copies of
+``mtf_link_rx.v`` were run against the two properties with ``abc bmc3`` to
+200 steps, and each fails them:
 
 .. list-table::
    :header-rows: 1
@@ -2802,6 +2826,35 @@ bmc3`` to 200 steps, and each fails it:
      - ``raw_start_on_timer`` fails at step 14
    * - The unlock after 3 empty windows instead of 4
      - ``raw_tag_on_timer`` fails at step 131
+
+Four more deliberate test bugs in copies of ``mtf_link_rx.v`` under
+``build/`` were run against the k-induction form. Both of its tasks end
+``UNKNOWN`` on each, because an invariant fails in the induction step, and
+``make formal`` counts that as a failure. The same copies were run against
+the two properties alone with ``abc bmc3`` to 200 steps, which gives a
+trace from reset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Deliberate test bug
+     - Induction step, invariants failed
+     - ``abc bmc3``, properties alone
+   * - The release count steps by 2
+     - ``inv_release_count``
+     - ``raw_tag_on_timer`` fails at step 50
+   * - A lock does not wait for the release cycle (``release_reg`` left out
+       of the lock wait)
+     - ``inv_pop_active``, ``inv_flight_phase``, ``inv_pop_tag``,
+       ``inv_pop_par``, ``inv_flag_set``
+     - ``raw_start_on_timer`` fails at step 14
+   * - The window opens one cycle late (``WIN_OPEN`` plus 1)
+     - ``inv_locked``, ``inv_pending``
+     - ``raw_start_on_timer`` fails at step 50
+   * - The unlock after 3 empty windows instead of 4
+     - ``inv_locked``
+     - Both properties fail at step 131 (10 minutes)
 
 These copies are not part of ``make formal``.
 
@@ -3065,6 +3118,9 @@ proved together with the properties, so they assume nothing.
 - ``ht_readout_once``: the array's event marker, the launch counter and the
   readout sequencer from the start history, and the spacing and tags of the
   starts.
+- ``link_rx_relock``: the slot timer, header flags, pops and start
+  pipeline of ``mtf_link_rx`` from the wrapper's slot timer and the cycles
+  since its last release (see `Slot timer with unlock`_).
 - ``stub_buf_banks``: bank states, ages, tags and good lanes, the commit
   flags, the fill and replay pointers, the record pipeline, the tracked
   event and its stub in the lane RAM.

@@ -403,9 +403,11 @@ the port budget of the layout tree.
   (`make formal/link_rx_relock`), whose timer takes from the RTL that a
   header meets the `CTRL` value of the following cycle, which the
   specification does not state, and they are not yet part of the
-  composition. No formal run reaches an abort trailer, which needs about
-  460 cycles from reset, and simulation sends one (`reset_mid_frame`,
-  `reset_dp`, `reset_apb_mid_frame`).
+  composition. That proof ran past its 20-minute limit in a loaded CI run
+  with `abc pdr`, and is now a k-induction with invariants on the unit's
+  timer that takes seconds. No formal run reaches an abort trailer, which
+  needs about 460 cycles from reset, and simulation sends one
+  (`reset_mid_frame`, `reset_dp`, `reset_apb_mid_frame`).
 - The header's `DROPPED` count saturates at 255, so after 256 or more
   events dropped in a row the next header's tag is not the last one plus
   one plus `DROPPED`, and the order properties make an exception at 255.
