@@ -2808,7 +2808,10 @@ Without the invariants, ``abc pdr`` needed about 160 frames for both
 properties and took 5.2 minutes of CPU in ``make formal/link_rx_relock``
 alone at a load of 12 to 17, and in a CI run beside seven other jobs it
 reached the 20-minute limit. Split by property (``sby`` run directly) it
-still took 3.2 minutes of CPU for ``raw_start_on_timer``. With the invariants
+took 3.2 minutes of CPU for ``raw_start_on_timer`` and 25.7 minutes for
+``raw_tag_on_timer``, which without the start property as a lemma needed
+more frames than both together. ``abc pdr`` on both properties with the
+invariants took 13 s. With the invariants
 ``make formal/link_rx_relock`` takes 3 s for both tasks. Before the
 invariants were added, three deliberate test bugs in copies of
 ``mtf_link_rx.v`` were run against the two properties with ``abc bmc3`` to
