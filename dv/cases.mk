@@ -80,6 +80,12 @@ TOP_CASES += reset_dp_close
 TOP_CASES += reset_dp_overflow
 TOP_CASES += reset_dp_overflow_before
 TOP_CASES += reset_dp_overflow_start
+TOP_CASES += reset_dp_track_ovf
+TOP_CASES += reset_dp_track_ovf_before
+TOP_CASES += reset_dp_track_ovf_start
+TOP_CASES += reset_dp_kf_sat
+TOP_CASES += reset_dp_kf_sat_before
+TOP_CASES += reset_dp_kf_sat_start
 TOP_CASES += reset_dp_late_drop
 TOP_CASES += reset_dp_late_drop_before
 TOP_CASES += reset_apb_dropped
@@ -142,6 +148,10 @@ $(CASE_DIR)/reset_dp_counts_stubs/gen.ok: dv/tests/cases/reset_dp_counts.sh
 $(CASE_DIR)/reset_dp_dropped_before/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_dp_overflow_before/gen.ok: dv/tests/cases/reset_dp_overflow.sh
 $(CASE_DIR)/reset_dp_overflow_start/gen.ok: dv/tests/cases/reset_dp_overflow.sh
+$(CASE_DIR)/reset_dp_track_ovf_before/gen.ok: dv/tests/cases/reset_dp_track_ovf.sh
+$(CASE_DIR)/reset_dp_track_ovf_start/gen.ok: dv/tests/cases/reset_dp_track_ovf.sh
+$(CASE_DIR)/reset_dp_kf_sat_before/gen.ok: dv/tests/cases/reset_dp_kf_sat.sh
+$(CASE_DIR)/reset_dp_kf_sat_start/gen.ok: dv/tests/cases/reset_dp_kf_sat.sh
 $(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.sh
 $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh

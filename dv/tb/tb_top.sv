@@ -429,6 +429,8 @@ module tb_top;
       may[ST_KF_SAT] = sat_may;
     end else may[ST_KF_SAT] = 1'b1;
     apb.read(REG_STATUS, status);
+    note($sformatf("STATUS reads 0x%08h, bits that must be set 0x%08h, may be set 0x%08h",
+                   status, must, may));
     if ((must & ~status) != 0)
       error($sformatf("STATUS 0x%08h lacks bits 0x%08h", status, must & ~status));
     if ((status & ~may) != 0)
@@ -2352,7 +2354,8 @@ module tb_top;
   // rst_n high and tready high from that cycle on. In reset_apb_dropped and
   // reset_both_dropped presetn falls instead, alone or with rst_n, and the
   // second stimulus follows the configuration written after it.
-  localparam integer COUNT_EVENT = 12;  // reset_dp_counts*, reset_dp_overflow* and
+  localparam integer COUNT_EVENT = 12;  // reset_dp_counts*, reset_dp_overflow*,
+                                        // reset_dp_track_ovf*, reset_dp_kf_sat* and
                                         // reset_dp_late_drop* cut this event
   localparam integer DROPS_BEFORE = 3;  // events dropped whole before the reset
   localparam integer CLOSE_OFFSET = 0;  // reset_dp_close, edges after S
@@ -2361,13 +2364,33 @@ module tb_top;
     return name == "reset_dp_counts" || name == "reset_dp_counts_before"
         || name == "reset_dp_counts_stubs" || name == "reset_dp_dropped"
         || name == "reset_dp_dropped_before" || name == "reset_dp_close"
-        || overflow_case(name) || late_drop_case(name) || name == "reset_apb_dropped"
+        || flag_cut_case(name) || late_drop_case(name) || name == "reset_apb_dropped"
         || name == "reset_both_dropped" || vertex_reset_case(name);
   endfunction
 
   function automatic bit overflow_case(string name);
     return name == "reset_dp_overflow" || name == "reset_dp_overflow_before"
         || name == "reset_dp_overflow_start";
+  endfunction
+
+  function automatic bit track_ovf_case(string name);
+    return name == "reset_dp_track_ovf" || name == "reset_dp_track_ovf_before"
+        || name == "reset_dp_track_ovf_start";
+  endfunction
+
+  function automatic bit kf_sat_case(string name);
+    return name == "reset_dp_kf_sat" || name == "reset_dp_kf_sat_before"
+        || name == "reset_dp_kf_sat_start";
+  endfunction
+
+  // One flagged event cut at S + D_OUT, one edge earlier or at S
+  function automatic bit flag_cut_case(string name);
+    return overflow_case(name) || track_ovf_case(name) || kf_sat_case(name);
+  endfunction
+
+  function automatic bit has_suffix(string name, string suffix);
+    return name.len() >= suffix.len()
+        && name.substr(name.len() - suffix.len(), name.len() - 1) == suffix;
   endfunction
 
   function automatic bit late_drop_case(string name);
@@ -2404,6 +2427,10 @@ module tb_top;
     bit open_before;
     bit registers;  // presetn falls
     bit both_low;
+    bit cut_sat[$];  // model's KF_SAT of each event of the first stimulus
+    bit saturated;
+    bit own_flag;
+    bit other_flag;
     registers = case_name == "reset_apb_dropped" || case_name == "reset_both_dropped";
     both_low = case_name == "reset_both_dropped";
     dropping = case_name == "reset_dp_dropped" || case_name == "reset_dp_dropped_before"
@@ -2425,6 +2452,7 @@ module tb_top;
     if (cut_loaded)
       require(load_event_counts(event_counts_path, pre_frames),
               "come with the model's counts of each event before the reset");
+    cut_sat = sb.event_kf_sat;
     first_slot = cycle + CONFIG_GAP;
     pre.schedule(first_slot);
 
@@ -2433,9 +2461,11 @@ module tb_top;
     cut_offset = CUT_LANE;
     if (case_name == "reset_dp_counts_before") cut_offset = CUT_LANE - 1;
     if (case_name == "reset_dp_counts_stubs") cut_offset = CUT_STUB_FULL;
-    if (overflow_case(case_name)) cut_offset = D_OUT;
-    if (case_name == "reset_dp_overflow_before") cut_offset = D_OUT - 1;
-    if (case_name == "reset_dp_overflow_start") cut_offset = 0;
+    if (flag_cut_case(case_name)) begin
+      cut_offset = D_OUT;
+      if (has_suffix(case_name, "_before")) cut_offset = D_OUT - 1;
+      if (has_suffix(case_name, "_start")) cut_offset = 0;
+    end
     if (late_drop_case(case_name))
       cut_offset = case_name == "reset_dp_late_drop_before" ? CUT_STUB_FULL - 1 : CUT_STUB_FULL;
     if (dropping) begin
@@ -2522,7 +2552,7 @@ module tb_top;
               && pre_frames[cut_event].n_tracks() >= VTX_CUT_TRACKS,
               $sformatf("cut the open frame of event %0d with %0d or more tracks", cut_event,
                         VTX_CUT_TRACKS));
-    if (!dropping && case_name != "reset_dp_close" && !overflow_case(case_name)
+    if (!dropping && case_name != "reset_dp_close" && !flag_cut_case(case_name)
         && !late_drop_case(case_name) && !vertex_reset_case(case_name)) begin
       require(output_next <= cut_event - 1 && lanes_bad != 0
               && pre_frames[cut_event].header[HEAD_N_STUB_DROP_LSB+:CNT8_W] != 0
@@ -2541,6 +2571,29 @@ module tb_top;
       foreach (post_frames[i])
         if (flagged(post_frames[i]))
           error($sformatf("bench: event %0d after the reset has a flag", i));
+    end
+    if (track_ovf_case(case_name) || kf_sat_case(case_name)) begin
+      // The cut event sets its own flag and nothing else, and no other event
+      // sets a flag, so STATUS is exact at S + D_OUT and at S
+      foreach (pre_frames[i]) begin
+        saturated = pre_frames[i].header[HEAD_SAT_BIT] || (i < cut_sat.size() && cut_sat[i]);
+        own_flag = track_ovf_case(case_name) ? pre_frames[i].header[HEAD_TRACK_OVF_BIT]
+                                             : saturated;
+        other_flag = flagged(pre_frames[i])
+            || (track_ovf_case(case_name) ? saturated : pre_frames[i].header[HEAD_TRACK_OVF_BIT]);
+        if (i == cut_event)
+          require((cut_offset == 0 ? output_next < cut_event : output_next == cut_event)
+                  && own_flag && !other_flag,
+                  $sformatf("cut an event with %s alone before its header",
+                            choose(track_ovf_case(case_name), "TRACK_OVF", "KF_SAT")));
+        else if (own_flag || other_flag)
+          error($sformatf("bench: event %0d of the first stimulus has a flag", i));
+      end
+      foreach (post_frames[i])
+        if (flagged(post_frames[i]) || post_frames[i].header[HEAD_TRACK_OVF_BIT]
+            || post_frames[i].header[HEAD_SAT_BIT])
+          error($sformatf("bench: event %0d after the reset has a flag", i));
+      if (exact_kf_sat) error("bench: the model's counts after the reset give KF_SAT");
     end
     if (late_drop_case(case_name)) begin
       require(output_next <= cut_event - 1 && lanes_bad == 0
