@@ -108,7 +108,7 @@ its name unless a plusarg names them:
    * - ``+cut_event``, ``+cut_offset``
      - the case's own
      - Event of the first stimulus and edge after its ``S`` at which a
-       reset rule case (``reset_dp_counts`` and the twelve after it in
+       reset rule case (``reset_dp_counts`` and the eighteen after it in
        ``dv/cases.mk``) samples its reset input low, for probing the edges
        of the count rules by hand. The case's purpose checks may then fail
    * - ``+trace``
@@ -325,10 +325,10 @@ discarded. The cases with ``tready`` low check that exactly one abort trailer
 was sent after the reset, or none when both inputs were low together.
 
 Every reset case checks that both streams close at ``L0`` and that an abort
-trailer owed is on the port at the edge after ``E2``. Thirteen more cases
+trailer owed is on the port at the edge after ``E2``. Nineteen more cases
 place the reset at a chosen edge against the slot start ``S`` of one event
 of the first stimulus, so that the rules of the interface specification
-(Resets) are met exactly at their edges. Eleven of them lower ``rst_n``
+(Resets) are met exactly at their edges. Seventeen of them lower ``rst_n``
 alone.
 ``tready`` is high from ``E0`` on, so an abort trailer owed must be taken at
 ``E2 + 1``. At the end the bench prints ``EVENT_CNT``, ``STUB_DROP_CNT``,
@@ -380,6 +380,26 @@ table.
   event 12, so ``CAND_OVF_CNT`` and ``LIST_FULL_CNT`` must be 0 and neither
   ``STATUS`` bit may be set. The events between the last frame sent and
   event 12 are cut inside their part, and none of them has a flag.
+- ``reset_dp_track_ovf`` cuts event 12 in the same way, the only event with
+  more than 24 tracks passing selection (27 in the stimulus as generated).
+  It holds 14 pairs of muons, each pair with one q/pT, phi0 and
+  cot(theta) and z0 150 mm apart, so most candidates keep two tracks that
+  share no stub. The other events are those of ``dv/tests/reset_stim.sh``.
+  At ``S + D_OUT`` of event 12 ``STATUS.TRACK_OVF`` must be set.
+- ``reset_dp_track_ovf_before`` runs the same stimulus with the reset one
+  edge earlier, where ``TRACK_OVF`` may be set or clear, and
+  ``reset_dp_track_ovf_start`` runs it with the reset at ``S``, where it
+  must be clear.
+- ``reset_dp_kf_sat`` cuts event 12, the only event with a saturated fit.
+  It holds a muon whose phi0 lies 0.02 to 0.1 bin past the edge of the
+  Hough range, as in ``kf_sat_phi_edge``, and nine muons of the toy
+  detector. The first muon's fitted ``PHI0`` saturates and ownership
+  removes its track, so the header's ``SAT`` is clear and only the
+  model's counts of each event (``X_events.cnt``) show the saturation. At
+  ``S + D_OUT`` of event 12 ``STATUS.KF_SAT`` must be set.
+- ``reset_dp_kf_sat_before`` and ``reset_dp_kf_sat_start`` run the same
+  stimulus one edge earlier, where ``KF_SAT`` may be set or clear, and at
+  ``S``, where it must be clear.
 - ``reset_dp_late_drop`` sends lane 5 eight cycles behind the other lanes
   with 32 stubs, and in events 0 to 12 its last stub is on a bank that lane
   5 does not own. That stub arrives in cycle ``S + 31``, so it cannot be
@@ -395,14 +415,16 @@ table.
   counters must hold the counts of the second stimulus only, and an abort
   trailer must follow ``presetn`` alone but not both inputs together.
 
+In the six ``TRACK_OVF`` and ``KF_SAT`` cases the script and the bench
+both check that the cut event sets its own flag and none of the others
+(candidate overflow, full list, dropped fit, track overflow, saturated
+fit), and that no other event before or after the reset sets any of them.
+
 Fit drops are not part of these cases. No legal stimulus that we know of
 drops a fit job, because a full event of 48 fits starts every fit before its
 deadline at every phase of the calendar (``fit_full_load``,
 ``fit_load_phases``). The ``S + D_OUT`` rule of ``FIT_DROP_CNT`` and
 ``STATUS.FIT_DROP`` is therefore untested at the top level.
-No event cut by a reset case sets ``TRACK_OVF`` or ``KF_SAT`` either, so
-the bench checks the rule of those two ``STATUS`` bits only where the
-events owe nothing.
 
 The interface specification defines ``DROPPED`` after a ``presetn`` reset
 only through the rule that ``presetn`` has every effect of ``rst_n``. The
@@ -856,7 +878,7 @@ run sees. The reset cases need a second file for the events after the reset
   ``STATUS``, so only the events after it are counted, and the check is
   exact.
 - A reset of ``rst_n`` alone (``reset_dp``, ``reset_mid_frame``,
-  ``reset_dp_edges``, the eleven ``rst_n`` reset rule cases,
+  ``reset_dp_edges``, the seventeen ``rst_n`` reset rule cases,
   ``vtx_reset_fill`` and ``vtx_reset_wait``) keeps them. The counts of an
   event cut in flight follow the table of the interface specification
   (Resets), and an event sent before the reset counts in full. The full
@@ -875,9 +897,10 @@ drained, and at the end against the sum of both files, with ``KF_SAT`` set
 when either file sets it.
 
 In the cases built on ``model/toysim.py`` the model's counts are 0, apart
-from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full`` and
-``kf_sat_phi_edge``, and ``KF_SAT`` in ``kf_sat_phi_edge``,
-``kf_sat_cot_edge``, ``kf_sat_qpt`` and ``kf_sat_z0``. So the bounds of the
+from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full``,
+``kf_sat_phi_edge`` and the three ``reset_dp_overflow`` cases, and
+``KF_SAT`` in ``kf_sat_phi_edge``, ``kf_sat_cot_edge``, ``kf_sat_qpt``,
+``kf_sat_z0`` and the three ``reset_dp_kf_sat`` cases. So the bounds of the
 three ``rst_n`` cases close at 0, and these cases mostly check that no count
 and no ``KF_SAT`` appears without a cause.
 
@@ -1382,6 +1405,34 @@ vector generator on 20 runs of 20 overlapping events each.
      - As ``reset_dp_overflow``, at ``S``: ``CAND_OVF_CNT`` and
        ``LIST_FULL_CNT`` 0, neither ``STATUS`` bit set
      - Passes in ``make top/reset_dp_overflow_start``, not yet run by
+       ``.ci/run``
+   * - ``reset_dp_track_ovf``
+     - ``rst_n`` alone at ``S + D_OUT`` of the only event with more than 24
+       tracks passing selection (27), before its header is sent:
+       ``STATUS.TRACK_OVF`` set, no other flag
+     - Passes in ``make top/reset_dp_track_ovf``, not yet run by ``.ci/run``
+   * - ``reset_dp_track_ovf_before``
+     - As ``reset_dp_track_ovf``, one edge earlier: ``TRACK_OVF`` set or
+       clear
+     - Passes in ``make top/reset_dp_track_ovf_before``, not yet run by
+       ``.ci/run``
+   * - ``reset_dp_track_ovf_start``
+     - As ``reset_dp_track_ovf``, at ``S``: ``TRACK_OVF`` clear
+     - Passes in ``make top/reset_dp_track_ovf_start``, not yet run by
+       ``.ci/run``
+   * - ``reset_dp_kf_sat``
+     - ``rst_n`` alone at ``S + D_OUT`` of the only event with a saturated
+       fit, whose ``PHI0`` saturates in a track that ownership removes:
+       ``STATUS.KF_SAT`` set from the model's counts of each event, no other
+       flag
+     - Passes in ``make top/reset_dp_kf_sat``, not yet run by ``.ci/run``
+   * - ``reset_dp_kf_sat_before``
+     - As ``reset_dp_kf_sat``, one edge earlier: ``KF_SAT`` set or clear
+     - Passes in ``make top/reset_dp_kf_sat_before``, not yet run by
+       ``.ci/run``
+   * - ``reset_dp_kf_sat_start``
+     - As ``reset_dp_kf_sat``, at ``S``: ``KF_SAT`` clear
+     - Passes in ``make top/reset_dp_kf_sat_start``, not yet run by
        ``.ci/run``
    * - ``reset_dp_late_drop``
      - ``rst_n`` alone at ``S + 46`` of an event whose dropped stub is the

@@ -441,12 +441,15 @@ the port budget of the layout tree.
   specification leaves open (`doc/verification.rst`, Test plan).
 - The reset cases one edge before a counting bound can fail only by
   over-counting, because the specification allows any part of the count
-  there. At the slot start and from the full-count bound on, the bench
-  expects every count of a cut event exactly, from the model's counts of
-  each event. Only `CAND_OVF` and `LIST_FULL` are set by a cut event
-  (`reset_dp_overflow`, `reset_dp_overflow_start`). No reset case cuts an
-  event that sets `TRACK_OVF` or `KF_SAT`, so those rules are checked at
-  zero only (`doc/verification.rst`, Test plan).
+  there, and a `STATUS` bit of the cut event may be set or clear. At the
+  slot start and from the full-count bound on, the bench expects every
+  count of a cut event exactly, from the model's counts of each event. A
+  cut event sets `CAND_OVF` and `LIST_FULL` (`reset_dp_overflow`),
+  `TRACK_OVF` (`reset_dp_track_ovf`) or `KF_SAT` (`reset_dp_kf_sat`), each
+  case at `S + D_OUT`, one edge earlier and at `S`. No cut event sets
+  `FIT_DROP`, and the saturated fit of `reset_dp_kf_sat` is not selected,
+  so no cut event has a header with `SAT` set (`doc/verification.rst`,
+  Test plan).
 - A saturated `QPT` in a sent track is reached only with `KF_KR` unequal to
   `HT_KR` (`kf_sat_qpt`) or after the r-phi state has saturated
   (`kf_sat_gain_shift`), and the left shift of the r-phi gain only with
