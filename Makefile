@@ -18,7 +18,7 @@ all: lint test elab
 
 # Known issues: failing checks listed in README.md. They still run and print
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
-KNOWN_FAIL := formal/link_rx_vote_mismatch_low
+KNOWN_FAIL :=
 
 # Print the verdict of a check from the reason $$why it failed, empty when it
 # passed: $(call verdict,name,log,pattern). A failure shows the first lines
@@ -670,7 +670,9 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 1200
 # The proofs that took longest alone (make formal/<proof>) are listed first,
 # so that they start first under make -j.
-FORMAL_LONG := link_rx_vote_mismatch_low link_rx_vote_close link_rx_vote_cover out_frames \
+FORMAL_LONG := link_rx_vote_mismatch_low_49 link_rx_vote_mismatch_low_48 \
+  link_rx_vote_mismatch_low_47 link_rx_vote_close_48 link_rx_vote_close_47 \
+  link_rx_vote_close_49 out_frames \
   ht_readout_once contract_mtf_ht contract_mtf_ht_wide ht_readout_once_wide link_rx_relock \
   kf_retire contract_mtf_stub_collect contract_mtf_link_rx event_once contract_mtf_stub_buf \
   contract_mtf_out

@@ -3,7 +3,7 @@ mode cover
 depth 50
 
 [engines]
-smtbmc --nopresat bitwuzla
+smtbmc --nopresat yices
 
 [script]
 read_slang --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v link_rx_vote_prop.sv

@@ -1,11 +1,14 @@
 [options]
 mode bmc
 depth 50
+skip 49
 
 [engines]
 smtbmc --nopresat bitwuzla
 
 [script]
+# Step 49 only. Steps 0 to 46, before the first close can come, are
+# checked by link_rx_vote_early.
 read_slang --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v link_rx_vote_prop.sv
 hierarchy -top mtf_link_rx
 
