@@ -2042,7 +2042,7 @@ Formal
 
 The formal proofs run SymbiYosys in the small configuration (``MTF_SMALL``:
 2 lanes of one layer each, a 4 x 8 array, 4 stubs per lane, 4 candidates and
-2 engines), except the five ``link_rx_vote_`` proofs, which need the 12
+2 engines), except the ``link_rx_vote_`` proofs, which need the 12
 lanes of the default build and share one wrapper,
 ``formal/link_rx_vote_prop.sv``. Each other proof has a
 wrapper, ``formal/<proof>_prop.sv``, that
@@ -2139,7 +2139,7 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - abc pdr, prove
      - PASS
      - 4.1 min
-   * - ``link_rx_vote_close``
+   * - ``link_rx_vote_early``
      - ``mtf_link_rx`` at full size (12 lanes, without ``MTF_SMALL``) with
        the cut of ``contract_mtf_link_rx``. Lanes 0 to 5 may send headers
        with any IDs, lanes 6 to 11 send no header, and every other beat is
@@ -2147,34 +2147,46 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        the first cycle. Every close comes ``L_IN + T_CLOSE - 1`` cycles
        after a window release of the wrapper's slot timer and no close
        comes otherwise (``close_on_timer``). It carries the IDs of the vote
-       (``close_ids_vote``).
-     - smtbmc bitwuzla (``--nopresat``), bmc, depth 50
+       (``close_ids_vote``), and ``MISMATCH`` goes to exactly those of
+       lanes 0 to 5 whose IDs differ from the vote (``lane_mismatch``).
+       Steps 0 to 46, before the first close can come.
+     - smtbmc yices (``--nopresat``), bmc, depth 47
      - PASS
-     - 6.8 min at a load of 14 to 18 (6.5 min of process time)
+     - 0.9 min at a load near 15 (0.9 min of process time)
+   * - ``link_rx_vote_close_47``, ``_48``, ``_49``
+     - ``close_on_timer`` and ``close_ids_vote`` of ``link_rx_vote_early``
+       in step 47, 48 or 49 only
+     - smtbmc bitwuzla (``--nopresat``), bmc, depth 48, 49 and 50 with
+       ``skip`` 47, 48 and 49
+     - PASS
+     - 2.4, 2.6 and 2.4 min at a load near 15 (2.4, 2.6 and 2.4 min of
+       process time)
+   * - ``link_rx_vote_mismatch_low_47``, ``_48``, ``_49``
+     - ``lane_mismatch`` of ``link_rx_vote_early`` (lanes 0 to 5) in step
+       47, 48 or 49 only
+     - As ``link_rx_vote_close_47``
+     - PASS
+     - 3.3, 3.4 and 3.8 min at a load near 15 (3.3, 3.4 and 3.8 min of
+       process time)
    * - ``link_rx_vote_missing``
-     - As ``link_rx_vote_close``. ``MISSING`` goes to exactly the lanes
-       without a header (``lane_missing``, lanes 0 to 11).
+     - As ``link_rx_vote_early``, in steps 0 to 49. ``MISSING`` goes to
+       exactly the lanes without a header (``lane_missing``, lanes 0 to
+       11).
      - smtbmc yices (``--nopresat``), bmc, depth 50
      - PASS
      - 1.4 min at a load near 21
-   * - ``link_rx_vote_mismatch_low``
-     - As ``link_rx_vote_close``. ``MISMATCH`` goes to exactly those of
-       lanes 0 to 5 whose IDs differ from the vote (``lane_mismatch``).
-     - As ``link_rx_vote_close``
-     - PASS
-     - 11.2 min at a load of 14 to 18
    * - ``link_rx_vote_mismatch_high``
-     - ``lane_mismatch`` of ``link_rx_vote_mismatch_low`` on lanes 6 to 11
+     - ``lane_mismatch`` on lanes 6 to 11, in steps 0 to 49
      - smtbmc yices (``--nopresat``), bmc, depth 50
      - PASS
      - 1.3 min at a load near 21
    * - ``link_rx_vote_cover``
-     - As ``link_rx_vote_close``, with the assertions of all four proofs
+     - As ``link_rx_vote_early``, with all 26 assertions of the wrapper
        kept. It reaches a close where lane 0 is outvoted, a tie that the
        group of lane 0 wins and a tie without lane 0.
-     - smtbmc bitwuzla (``--nopresat``), cover, depth 50
+     - smtbmc yices (``--nopresat``), cover, depth 50
      - PASS
-     - 5.4 min at a load near 18 (4.6 min of process time)
+     - 0.6 min at a load near 15
    * - ``out_frames``
      - ``mtf_out`` alone, fed by the record schedule that ``stub_buf_banks``
        proves and by the marker schedule of the cut units between it and the
@@ -2840,33 +2852,63 @@ replaced. They have not been run on the split proofs.
 
 These copies are not part of ``make formal``.
 
+Two deliberate test bugs in copies of ``rtl/mtf_link_rx.v`` were run on the
+split by step, each through a copy of one script that reads the copy in
+place of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Deliberate test bug in the unit
+     - Result
+   * - Lane 3 takes the inverse of its ``send`` bit, so its ``MISMATCH``
+       code is inverted
+     - ``link_rx_vote_mismatch_low_47``: ``lane_mismatch`` of lane 3 fails
+       at step 47. ``link_rx_vote_early`` passes, as no close comes
+       before step 47
+   * - A tie goes to the group of the highest lane (the two compares of
+       the winner swap ``>=`` and ``>``)
+     - ``link_rx_vote_close_47``: ``close_ids_vote`` fails at step 47
+
+These copies are not part of ``make formal`` either.
+
 The vote was first one proof, ``link_rx_vote``, with all 26 assertions in
 one ``bmc`` task and the cover points in a second. It took 11.6 minutes
 alone at a load of 18 and ran past the 20-minute limit in ``.ci/run``. It
-is now split by assertion into four bounded proofs and the cover proof, all
-reading the same wrapper. Each script deletes the assertions of the other
-proofs after ``chformal`` and checks the count it keeps (2, 12, 6 and 6,
-which add up to the 26 of the wrapper). The cover proof keeps all 26 and
-its 3 cover points.
+was then split by assertion into ``close``, ``missing``, ``mismatch_low``
+and ``mismatch_high`` (2, 12, 6 and 6 assertions, which add up to the 26 of
+the wrapper) and the cover proof. That left ``mismatch_low`` at 11.2
+minutes and ``close`` at 6.8, because the close IDs and both lane codes
+come from the vote of the unit and every split carries most of it.
 
-The split alone did not shorten the proof as much as hoped. In ``close``
-and ``mismatch_low`` most of the time goes into steps 47 to 49, where the
-close of the first window is checked against the vote. The close IDs and
-both lane codes all come from the vote of the unit, so every bounded split
-carries most of it. Steps 0 to 46 hold no close, yet bitwuzla spent 1.5
-minutes on them in ``close`` and 5.2 in ``mismatch_low``.
+The bounded proofs of ``close`` and ``mismatch_low`` are now also split by
+step. The first close can come in step 47 (see `Depths`_), so in steps 0
+to 46 their assertions only check that no close comes.
+``link_rx_vote_early`` checks the 8 assertions of both in these steps. Each
+of steps 47, 48 and 49 then has one proof for the close assertions and one
+for ``lane_mismatch`` of lanes 0 to 5, for example
+``link_rx_vote_mismatch_low_48``. Such a proof unrolls every step up to its
+own and checks only that one (``skip`` in the ``.sby`` file), and it
+neither checks nor assumes the earlier steps. Together the seven proofs
+check every assertion of ``close`` and ``mismatch_low`` in every step from
+0 to 49, as the depth of 50 requires. ``missing`` and ``mismatch_high``
+stay whole. Each script deletes the assertions of the other proofs after
+``chformal`` and checks the count it keeps. The cover proof keeps all 26
+assertions and its 3 cover points.
 
-The engine differs by split. Yices decides ``missing`` and
-``mismatch_high`` in a minute and a half, where bitwuzla took 11.3 and 7.9
-minutes at a load of 19 to 26, nearly all of it before step 47. On
-``mismatch_low``, where the headers of lanes 0 to 5 are compared with the
-winning group, bitwuzla is the faster one, because yices had not finished
-its step 47 after 9 minutes. ``close`` keeps bitwuzla for the same
-comparison.
+The engine differs by step. Yices takes steps 0 to 46 in under a minute,
+where bitwuzla spent 1.5 minutes on them in ``close`` and 5.2 in
+``mismatch_low``. In steps 47 to 49, where the headers of lanes 0 to 5 are
+compared with the winning group, bitwuzla is the faster one, because yices
+had not finished step 47 of ``mismatch_low`` after 9 minutes. Yices also
+decides ``missing`` and ``mismatch_high`` in a minute and a half, where
+bitwuzla took 11.3 and 7.9 minutes, and it reaches the three cover points in
+half a minute, where bitwuzla took 5.4 minutes.
 
-``mismatch_low`` still takes as long as the single proof did, so it is
-listed in ``KNOWN_FAIL`` and prints ``KNOWN-FAIL`` if it runs past the
-limit in CI. The other four are not listed.
+A one-step proof still takes 2.4 to 3.8 minutes alone, so the six of them
+come closest to the 20-minute limit on a loaded machine. None of the
+``link_rx_vote_`` proofs is listed in ``KNOWN_FAIL``.
 
 We measured these other forms on the same machine, one or two at a time,
 at loads of 15 to 27:
@@ -2903,6 +2945,50 @@ at loads of 15 to 27:
    * - ``close`` and ``mismatch_low`` with smtbmc boolector
      - steps 0 to 46 in 55 s and 4.1 min. Step 47 not done after 6.4 and
        3 min, stopped
+
+Later forms were measured one or two at a time at loads of 12 to 16. They
+were run on copies of the scripts and of the wrapper, not through ``make``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Form
+     - Result
+   * - ``mismatch_low`` with the frame checks of every lane cut (CRC, stub
+       count, frame state, trailer deadline and the ``OVERLONG``,
+       ``TRUNCATED``, ``PROTOCOL`` and ``CRC`` flags, none of which
+       ``MISSING`` or ``MISMATCH`` reads)
+     - yices: step 47 not done after 7 min, stopped. Bitwuzla: stopped in
+       step 49 after 14 min, slower than without the cut
+   * - ``lane_mismatch`` of lane 0 alone, with that cut, bitwuzla
+     - 8.7 min, so a split by lane saves little
+   * - ``mismatch_low`` with ``abc bmc3``
+     - steps 0 to 46 in 3 s, step 47 not done after 4 min, stopped
+   * - Step 49 of ``mismatch_low`` alone with boolector, and with
+       bitwuzla and ``--stbv``
+     - boolector not done after 4.5 min, stopped. 3.7 min with
+       ``--stbv`` against 4.3 min without
+   * - Step 49 of ``mismatch_low`` with ``lane_mismatch`` split into its
+       two implications
+     - 3.6 and 3.9 min
+   * - Step 49 of ``mismatch_low`` with the wrapper's vote kept to lanes 0
+       to 5
+     - 4.1 min
+   * - Step 49 of ``mismatch_low`` with the wrapper's differing lanes taken
+       from the group of the leading lane instead of a compare with the
+       reference IDs
+     - not done after 5 min, stopped
+   * - Step 49 of ``mismatch_low`` with the unit's joined lanes, header
+       IDs and pairwise matches at the window end assumed equal to the
+       wrapper's (as lemmas, not proven)
+     - not done after 4 min, stopped, so the time is not in the capture of
+       the headers
+   * - Step 49 of ``close_on_timer`` alone
+     - 13 s, so the time is not in the slot timers
+   * - Step 49 of ``mismatch_low`` with event and bunch IDs of 2 and 1 bits
+       (in a copy of ``rtl/mtf_defs.vh``, for this measurement only)
+     - 1.6 min, so the width of the IDs accounts for part of the time
 
 Depths
 ~~~~~~

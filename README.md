@@ -313,19 +313,22 @@ the port budget of the layout tree.
   runs on `eee442f` took over 90 minutes on the loaded machine and had not
   finished when this tree was written. `mtf_z0_hist` has no full-size
   timing model in a join.
-- The proof `formal/link_rx_vote` ran past its 20-minute limit in the last
-  `.ci/run`, where it took its turn beside the other proofs, six layouts
-  and two synthesis runs. It is now split by assertion into
-  `formal/link_rx_vote_close`, `_missing`, `_mismatch_low`,
-  `_mismatch_high` and `_cover`, at the same depth of 50. Alone at loads of
-  14 to 21 they took 6.8 minutes (`close`, bitwuzla), 1.4 (`missing`,
-  yices), 11.2 (`mismatch_low`, bitwuzla), 1.3 (`mismatch_high`, yices) and
-  5.4 (`cover`, bitwuzla). The close IDs and both lane codes come from the
-  vote of the unit, so every split still carries most of it and the split
-  gained less than hoped. `formal/link_rx_vote_mismatch_low` takes as long
-  as the single proof did and is listed in `KNOWN_FAIL`, and `close` and
-  `cover` may still come near the limit on a machine loaded to three times
-  its cores. The split proofs have not yet been run in a full `.ci/run`.
+- The proof `formal/link_rx_vote` ran past its 20-minute limit in an
+  earlier `.ci/run`, and its split by assertion left `mismatch_low` at 11.2
+  minutes alone. The bounded closes are now split by step as well.
+  `formal/link_rx_vote_early` checks the close and `mismatch_low`
+  assertions in steps 0 to 46, before the first close can come, and
+  `formal/link_rx_vote_close_47` to `_49` and
+  `formal/link_rx_vote_mismatch_low_47` to `_49` each check one of steps 47
+  to 49, so that together they keep the depth of 50. Alone at a load near
+  15 they took 0.9 minutes (`early`, yices), 2.4, 2.6 and 2.4 (`close_47`
+  to `_49`, bitwuzla) and 3.3, 3.4 and 3.8 (`mismatch_low_47` to `_49`,
+  bitwuzla), nearly all of it process time. `missing` and `mismatch_high`
+  are unchanged (1.4 and 1.3 minutes with yices), and `cover` now runs on
+  yices in 0.6 minutes instead of 5.4 on bitwuzla. The one-step proofs each
+  carry the whole vote and remain the slowest. None of these proofs is in
+  `KNOWN_FAIL` any more, and they have not yet been run in a full
+  `.ci/run`.
 - The proofs of the vertex path cover its event markers, record timing and
   order (`formal/contract_mtf_z0_hist`, `formal/event_once`) and the
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
@@ -389,12 +392,12 @@ the port budget of the layout tree.
   `contract_mtf_out` once reached it. `contract_mtf_out` and
   `ht_readout_once_wide` are now split into tasks that each take a few
   minutes, while `out_frames` (about 3 minutes alone, no faster engine found)
-  and `link_rx_vote_mismatch_low` (11.2 minutes at a load of 14 to 18)
-  remain the ones at risk.
+  and the one-step proofs of `link_rx_vote_` (2.4 to 3.8 minutes alone at
+  a load near 15) remain the ones at risk.
 - The close IDs and `MISSING` and `MISMATCH` flags of `mtf_link_rx` are
   checked against the vote of every window at 12 lanes in simulation
   (`mtf_link_rx_vote_chk`), but proven at 12 lanes only for the first
-  window, with headers on lanes 0 to 5 and `CTRL` held (the five `make
+  window, with headers on lanes 0 to 5 and `CTRL` held (the `make
   formal/link_rx_vote_` proofs, depth 50). With headers on all 12 lanes the
   first close of the single proof before the split stayed undecided after
   11 minutes, and that case has not been tried on the split proofs.
