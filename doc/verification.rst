@@ -2174,12 +2174,12 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
        11).
      - smtbmc yices (``--nopresat``), bmc, depth 50
      - PASS
-     - 1.4 min at a load near 21
+     - 1.4 min at a load near 21, 1.1 min at a load near 15
    * - ``link_rx_vote_mismatch_high``
      - ``lane_mismatch`` on lanes 6 to 11, in steps 0 to 49
      - smtbmc yices (``--nopresat``), bmc, depth 50
      - PASS
-     - 1.3 min at a load near 21
+     - 1.3 min at a load near 21, 0.9 min at a load near 15
    * - ``link_rx_vote_cover``
      - As ``link_rx_vote_early``, with all 26 assertions of the wrapper
        kept. It reaches a close where lane 0 is outvoted, a tie that the

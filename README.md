@@ -324,7 +324,7 @@ the port budget of the layout tree.
   15 they took 0.9 minutes (`early`, yices), 2.4, 2.6 and 2.4 (`close_47`
   to `_49`, bitwuzla) and 3.3, 3.4 and 3.8 (`mismatch_low_47` to `_49`,
   bitwuzla), nearly all of it process time. `missing` and `mismatch_high`
-  are unchanged (1.4 and 1.3 minutes with yices), and `cover` now runs on
+  are unchanged and took 1.1 and 0.9 minutes with yices, and `cover` now runs on
   yices in 0.6 minutes instead of 5.4 on bitwuzla. The one-step proofs each
   carry the whole vote and remain the slowest. None of these proofs is in
   `KNOWN_FAIL` any more, and they have not yet been run in a full
