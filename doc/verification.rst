@@ -2969,6 +2969,10 @@ were run on copies of the scripts and of the wrapper, not through ``make``.
        bitwuzla and ``--stbv``
      - boolector not done after 4.5 min, stopped. 3.7 min with
        ``--stbv`` against 4.3 min without
+   * - ``link_rx_vote_mismatch_low_47`` to ``_49`` with ``--nounroll``,
+       and ``_47`` with ``--stbv``
+     - 2.7, 3.5 and 3.6 min against 3.3, 3.4 and 3.8 through ``make``, so
+       no steady gain. 3.4 min with ``--stbv``
    * - Step 49 of ``mismatch_low`` with ``lane_mismatch`` split into its
        two implications
      - 3.6 and 3.9 min
