@@ -167,16 +167,14 @@ before placement. The method and the worst paths are in
 | `mtf_stub_collect` | 465,335 | 76,686 | 7,532,971 | 0 | +7.90 ns | `make synth SYNTH_TOP=mtf_stub_collect` |
 | `mtf_rz_filter` | 377,875 | 29,793 | 5,060,539 | 0 | +4.71 ns | `make synth SYNTH_TOP=mtf_rz_filter` |
 | `mtf_kf` (glue and eight engines) | 1,818,629 | 197,885 | 28,652,306 | 0 | +3.71 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` |
-| `mtf_track_sel` | 141,703 | 26,399 | 2,640,066 | 0 | +5.73 ns | `make synth SYNTH_TOP=mtf_track_sel` |
+| `mtf_track_sel` | 175,974 | 31,983 | 3,238,940 | 0 | +5.79 ns | `make synth SYNTH_TOP=mtf_track_sel` |
 | `mtf_out` | 11,609 | 3,666 | 326,450 | 0 | +9.29 ns | `make synth SYNTH_TOP=mtf_out` |
-| `mtf_regs` | 34,985 | 8,012 | 756,726 | 0 | +9.07 ns | `make synth SYNTH_TOP=mtf_regs` |
+| `mtf_regs` | 38,544 | 8,337 | 797,017 | 0 | +9.14 ns | `make synth SYNTH_TOP=mtf_regs` |
 | `mtf_z0_hist` | 64,404 | 7,486 | 972,428 | 0 | +8.33 ns | `make synth SYNTH_TOP=mtf_z0_hist SYNTH_LIST=rtl/mtf_z0_hist.f` |
-| `mtf_top`, sum of the ten units without `mtf_z0_hist` | 3,499,782 | 439,885 | 55,560,355 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
+| `mtf_top`, sum of the eleven units | 3,602,016 | 453,280 | 57,171,948 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
 
-The `mtf_out` row is from `eee442f`, with the vertex path. The rows of
-`mtf_track_sel` and `mtf_regs` are those of the units before the vertex
-path was added to them (5,472 more flops in `mtf_track_sel`), and their
-reruns had not finished when this tree was written (Known issues).
+The rows of `mtf_out`, `mtf_track_sel` and `mtf_regs` are from `eee442f`,
+with the vertex path, whose RTL is that of this tree.
 
 The wide build changes the units below. The stub format and stub
 collection rows were synthesized at full size with `WIDE=1`, and the engine
@@ -308,11 +306,6 @@ the port budget of the layout tree.
 - The full-size synthesis counts of the larger units probably hold many
   buffers that ABC adds for the wire-load model the library selects by
   area (`doc/implementation.rst`, Layout). This has not been measured.
-- `mtf_track_sel` and `mtf_regs` have not been synthesized at full size
-  since the vertex path was added (the table gives the earlier rows). Their
-  runs on `eee442f` took over 90 minutes on the loaded machine and had not
-  finished when this tree was written. `mtf_z0_hist` has no full-size
-  timing model in a join.
 - The proof `formal/link_rx_vote` ran past its 20-minute limit in an
   earlier `.ci/run`, and its split by assertion left `mismatch_low` at 11.2
   minutes alone. The bounded closes are now split by step as well.
