@@ -880,8 +880,9 @@ mutants/eqy/%:
 # renamed, and a copy of the header in the same gate/ folder. A lemma of a
 # row (<id>_<name>.sby) reads the product RTL alone, so nothing is planted
 # for it. A proof passes when every task ends with DONE (PASS).
-# The 21 tasks of M03 (its full-size proof in a chain of stage proofs) took
-# 21 minutes beside the rest of CI, so that target gets 40.
+# The 21 tasks of M03 (its full-size proof in a chain of stage proofs) hit
+# the 20-minute limit beside the rest of CI with 20 of them done, so that
+# target gets 40.
 MUTANT_TIMEOUT.M03 := 2400
 
 mutants/sby/%:
