@@ -362,7 +362,9 @@ timing step's repair (355,152 as synthesized), 15,527 flops and
 the slow corner is +5.04 ns, on a path of the window builder, not of the
 ranked store (``make synth SYNTH_TOP=mtf_ht_readout SYNTH_LIST=rtl/mtf_ht.f
 SYNTH_BUILD=build/synth_wide VERILOG_DEFINES='-DMTF_IHP_MACRO -DMTF_WIDE'``).
-The wide array has not been synthesized.
+The wide array passed synthesis at full size once (``make synth WIDE=1
+SYNTH_TOP=mtf_ht_array``), but its reports were lost, and the rerun was
+ended by the out-of-memory killer (README, Known issues).
 The small wide configuration (``MTF_WIDE`` with ``MTF_SMALL``) has 8
 columns of 8 bins in two stages: stage 0 holds columns 3, 4, 2 and 5, and
 stage 1 columns 1, 6, 0 and 7, which is the scan order.
@@ -744,10 +746,12 @@ the r-z filter (377,875).
   seed stage registers.
 
 The Kalman fit is larger than all three. One engine alone
-(``make build/synth/mtf_kf_engine/netlist.v``) has 23,630 flops and, once the
-timing step has replaced the buffers of synthesis by its own repair, 217,040
-cells and 3.42 mm² of cell area (408,952 cells as synthesized). The eight
-engines therefore come to about 1.7 million cells and 27 mm². Their update
+(``make build/synth/mtf_kf_engine/netlist.v``) has 23,582 flops and, once the
+timing step has replaced the buffers of synthesis by its own repair, 217,086
+cells and 3.40 mm² of cell area (README, wide-build table). An earlier run,
+before the engine result path was changed, held 408,952 cells as
+synthesized. The eight engines therefore come to about 1.7 million cells
+and 27 mm². Their update
 pipelines hold 896 multiply cells, and each engine's preparation reads the
 6,144-bit scattering table through a variable index, which adds about
 147,000 bits of multiplexers over the eight engines.
@@ -1180,7 +1184,7 @@ A 1.5 GeV/c track at the array edge has ``|QPT|`` near 32,768 and its
 
 We checked the ranges by analysis over the full register and format ranges,
 and the scattering entries by computing the toy detector's table at 64
-columns with ``model/kf_tables.py``: 60 of the 768 r-phi entries exceed
+columns with ``model/kf_tables.py``: 60 of the 384 r-phi entries exceed
 65,535 and the largest is 190,971.
 
 The error budget matters most at 1.5 GeV/c, where scattering and curvature
@@ -1201,7 +1205,9 @@ accuracy`` under ``MTF_WIDE=1``: 10,000 toy muons from 1.5 to 100 GeV/c
 without noise (``model/toysim.py --events 10000 --seed 11 --muons 1 --noise
 0``, then ``model/compare.py --double``), and 10,000 muons from 1.5 to 2.6
 GeV/c (``--seed 13 --pt-min 1.5 --pt-max 2.6``). The model is the reference
-of ``unit/kf_wide``, but the wide RTL has not run these samples.
+of ``unit/kf_wide``. The wide RTL has run the first sample (``make
+fit-accuracy-wide``, 0 differences from the model) but not the 1.5 to
+2.6 GeV/c one.
 
 .. list-table:: Wide model against the double fit, in units of RMS(double - truth)
    :header-rows: 1

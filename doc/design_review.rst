@@ -219,7 +219,7 @@ rows follow.
      - The trailer leaves at the later of the cycle after the last track and
        ``S + D_VTX`` (``D_VTX = 304``, at most ``D_OUT + 35``). The record
        reaches out at ``S_F + 290``. ``D_OUT`` and every track stay.
-     - ``vtx_full_rate`` (1,000 events, every trailer at its cycle),
+     - ``vtx_full_rate`` (200 events, every trailer at its cycle),
        ``full_rate``, ``formal/contract_mtf_out``, ``formal/out_frames``
    * - V4. A saturated track with ``Z0`` clamped to +8191 and a large weight
        falls into the last bin, where the range check does not reject it at
@@ -263,7 +263,7 @@ rows follow.
      - The wide toy keeps the module counts and makes the outer modules
        wider within the 12-bit strip field.
      - ``top_wide/outer_edge``, ``model/test_wide``
-   * - W4. At 64 columns, 60 of the 768 r-phi scattering entries pass 65,535
+   * - W4. At 64 columns, 60 of the 384 r-phi scattering entries pass 65,535
        and clipped, and the double fit reads the same table, so the accuracy
        figures would not show it.
      - Medium

@@ -67,7 +67,9 @@ defines the flow used.
   of either does not fit in 24 GB. ``mtf_kf`` was timed with its glue and
   engine 0 linked and the other seven engines as port shells, and its totals
   add eight times the engine.
-- Of ``mtf_kf``, the glue holds 85,157 cells and each engine 216,684. The
+- Of ``mtf_kf``, the glue holds 85,157 cells and each engine 216,684, which
+  add up to the README row. The engine synthesized alone, the default column
+  of the README's wide-build table, has 217,086 cells. The
   worst path runs inside engine 0, from its ``read_round_reg`` into the
   first product stage of the r-z update (+3.71 ns). The worst input path is
   ``s_job_tag[0]`` to ``owed_reg`` in the glue (+1.59 ns against the 3.75 ns
@@ -75,10 +77,12 @@ defines the flow used.
 - The worst path of ``mtf_ht`` is in the readout's window block
   (``step_reg`` to ``build_shift_reg``), and that of ``mtf_rz_filter`` is the
   slope product.
-- ``mtf_track_sel`` was synthesized again after its unreached handoff path
-  was removed, with one core (``SYNTH_CORES=1``) on a loaded machine in
-  29 minutes. It lost 3,556 cells and kept its 26,399 flops. Its worst path
-  runs from ``u_rank.step_reg`` to ``map_reg``.
+- The ``mtf_track_sel`` row is from ``eee442f``, with the vertex path
+  (175,974 cells and 31,983 flops). Before the vertex path, the unit was
+  synthesized again after its unreached handoff path was removed, with one
+  core (``SYNTH_CORES=1``) on a loaded machine in 29 minutes. That run lost
+  3,556 cells and kept 26,399 flops, and its worst path ran from
+  ``u_rank.step_reg`` to ``map_reg``.
 
 The ``mtf_top`` line of the README table is the sum of the units. Its joined
 netlist would hold about 3.5 million cells and does not fit in memory.
@@ -92,7 +96,8 @@ the top glue with each unit as its model cell (``SYNTH_JOIN=models``), setup
 at the slow corner and hold at both corners, with an ideal clock. Hold is
 checked at the slow corner too, because the SRAM macros need more hold time
 there. ``mtf_z0_hist`` is one of these units, so the glue is timed against
-its model as well, but no join has been run since it was added.
+its model as well. The small join on ``eee442f``, with the vertex path,
+passed with all eleven units.
 
 A unit's model is written after two repairs of its netlist:
 
@@ -119,8 +124,10 @@ A model leaves out:
 - the paths inside the unit, which are reduced to its port arcs.
 
 The top has been timed at the small size only. The figures below are from
-``make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small``, whose watched pins
-(``SYNTH_WATCH``) give the rows for single inputs.
+``make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`` on ``eee442f``, with the
+vertex path and the port budget of ``syn/constraint.sdc``, and are those of
+the README table. The watched pins (``SYNTH_WATCH``) give the rows for
+single inputs.
 
 .. list-table::
    :header-rows: 1
@@ -130,60 +137,63 @@ The top has been timed at the small size only. The figures below are from
      - Worst slack
      - Path
    * - Setup, slow corner
-     - +4.61 ns
-     - ``u_rz_filter/m_job_tag[3]`` to ``u_kf/s_job_tag[3]``
-   * - Setup into ``u_kf/s_job_valid``
-     - +5.46 ns
-     - ``u_rz_filter/m_job_valid[0]`` to ``u_kf/s_job_valid[0]``
+     - +3.97 ns
+     - ``u_rz_filter/m_job_tag[2]`` to ``u_kf/s_job_tag[2]``
    * - Setup into ``u_ht/cfg_r_nom``
-     - +6.15 ns
-     - ``u_regs/cfg_r_nom[1]`` to ``u_ht/cfg_r_nom[1]``
-   * - Hold, fast corner
-     - +0.17 ns
+     - +5.63 ns
+     - from ``u_regs/cfg_r_nom[17]``
+   * - Hold between units, fast corner
+     - +0.73 ns
      - ``u_link_rx/m_raw_valid[0]`` to ``u_stub_fmt/s_raw_valid[0]``
-   * - Hold, slow corner
-     - +0.09 ns
+   * - Hold between units, slow corner
+     - +0.65 ns
      - ``u_link_rx/m_raw_valid[0]`` to ``u_stub_fmt/s_raw_valid[0]``
+   * - Hold from a top input, fast and slow corner
+     - +0.22 and +0.26 ns
+     - ``s_axis_tdata[0]`` to ``u_link_rx/s_axis_tdata[0]``
    * - Hold into ``u_stub_fmt/geo_wdata``, fast and slow corner
-     - +0.42 and +0.53 ns
-     - ``u_regs/geo_wdata[0]`` to ``u_stub_fmt/geo_wdata[0]``
+     - +0.97 and +1.08 ns
+     - from ``u_regs/geo_wdata[0]``
 
 - Before the glue was repaired, the model of ``mtf_kf`` gave -6.37 ns on
   ``s_job_valid[0]``. That pin drove the select of the arrival mux without a
   buffer and presented 1.70 pF, so the path read as logic at both ends. With
-  the glue repaired it has +5.46 ns.
+  the glue repaired it had +5.46 ns in the earlier small join, made before
+  the vertex path and the 0.2 ns port budget.
 - The worst input of the ``mtf_kf`` glue is ``s_job_tag[1]``, with +1.21 ns
   against the assumed 3.75 ns in its join (``make
   build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``).
 - The SRAM address and data pins of ``mtf_stub_fmt`` are fed from its inputs
   (the module field of ``s_raw_stub``, ``geo_addr`` and ``geo_wdata``)
   through muxes only, and the SRAMs need more hold time at the slow corner.
-  With the common 0.5 ns minimum input delay, the unit's hold repair left 14
-  of these inputs -0.04 to -0.23 ns short at the slow corner in the join,
-  because the flops of ``mtf_link_rx`` and ``mtf_regs`` reach them from
-  0.23 ns. Every input of ``mtf_stub_fmt`` now has a minimum delay of
-  0.2 ns, and the join meets hold at both corners.
-- The hold slack between units is at most 0.09 ns at the slow corner and
-  0.17 ns at the fast corner with an ideal clock, so the skew between the
+  With the earlier 0.5 ns minimum input delay, the unit's hold repair left
+  14 of these inputs -0.04 to -0.23 ns short at the slow corner in the
+  join, because the flops of ``mtf_link_rx`` and ``mtf_regs`` reach them
+  from 0.23 ns. Every input now has a minimum delay of 0.2 ns, and the join
+  meets hold at both corners.
+- The worst hold slack between units is +0.65 ns at the slow corner and
+  +0.73 ns at the fast corner with an ideal clock, so the skew between the
   clock trees of two units must stay below that. No clock tree of the top
   has been built.
-- No unit input has logic at both ends of its worst path (3,024 part input
-  pins).
+- In the earlier small join no unit input had logic at both ends of its
+  worst path (3,024 part input pins). That count has not been taken from
+  the join on ``eee442f``.
 
 Inside ``mtf_kf`` each engine takes ``start`` from its own flop
 (``eng_start_reg``), loaded with the decoded start of the next cycle, so the
 engine boundary has logic on the engine side only. At the small size there
 is one engine pair and the pair compare folds to a constant, so the start
 pin came straight from a flop with the earlier lane and pair registers too.
-The small join gives +4.19 ns on it with the glue repaired (``make
+The earlier small join gave +4.19 ns on it with the glue repaired (``make
 build/synth_small/mtf_kf/model_slow.lib SYNTH_SIZE=small``).
 
 The full-size model of ``mtf_kf_engine`` is built by ``make
-build/synth/mtf_kf_engine/model_slow.lib``. Its netlist holds 216,873 cells,
-and the run takes 32 minutes on one core (23 minutes of synthesis, with a
+build/synth/mtf_kf_engine/model_slow.lib``. In its last run, made before the
+engine result path change below, the netlist held 216,873 cells, and the
+run took 32 minutes on one core (23 minutes of synthesis, with a
 peak of 1.3 GB). Joined with eight such engines (``make
 build/synth/mtf_kf/model_slow.lib``, 31 minutes on one core), the worst
-path at an engine pin is the start, with +4.33 ns from
+path at an engine pin was the start, with +4.33 ns from
 ``eng_start_reg[0]``. The same join with the earlier lane and pair registers
 gave +3.79 ns from ``st_pair_reg[0]`` through the pair compare to the start
 of engine 2.
@@ -204,8 +214,9 @@ longer follow that register. Before the change the result had logic on both
 sides of the piece boundary, and the engine's own run gave +2.24 ns on
 ``qpt_shift`` to ``res_data`` against the assumed delays at full size. The
 join did not list that path, because its endpoint is a glue flop, not a part
-pin. The engine figures of the README synthesis table and of its layout
-predate the change.
+pin. The ``mtf_kf`` row of the README synthesis table, the engine of its
+wide-build table and the ``mtf_kf_engine`` layout come from runs made after
+the change. The full-size engine model and join above predate it.
 
 Layout
 ------
@@ -221,8 +232,10 @@ With ``WIDE=1`` the units are laid out from ``rtl/mtf_top_wide_small.f``
 (eight q/pT columns) in ``build/pnr_wide/``, with the same settings as the
 default build. Synthesis gives the small wide ``mtf_ht`` 18,621 cells and
 2,198 flops, against 12,641 and 1,637 for the default one (``make
-pnr/mtf_ht PNR_STAGE=synth WIDE=1``, and without ``WIDE=1``). No wide
-layout has been run.
+pnr/mtf_ht PNR_STAGE=synth WIDE=1``, and without ``WIDE=1``). The wide
+``mtf_ht`` layout (``make pnr/mtf_ht WIDE=1``) has been started and was
+stopped in detailed routing, with the figures in the README's known issues.
+No wide layout has passed.
 
 ``mtf_z0_hist`` keeps its 128 bins at the small size. ABC sizes and
 buffers the logic between the flops against the wire-load model that the
@@ -308,8 +321,10 @@ stopped when hold repair reached its buffer cap. Before repair the worst
 hold was -2.28 ns, with 1,555 endpoints below the 0.2 ns hold margin.
 After 3,838 hold buffers the repair log still showed -0.008 ns. The worst
 endpoint at every step of the log was a macro data pin (``A_DIN``), fed
-straight from the ``s_fs_stub`` inputs, which the input constraint launches
-0.5 ns after an ideal clock while the macros see the whole clock tree. The
+straight from the ``s_fs_stub`` inputs, which the input constraint of that
+run launched 0.5 ns after an ideal clock while the macros saw the whole
+clock tree. That was the earlier port budget, and ``syn/constraint.sdc`` now
+uses 0.2 ns. The
 log does not list the other endpoints, so the address pins were not checked
 one by one. Routing has not been run.
 
@@ -317,8 +332,9 @@ A write register in front of the macro ports was tried in RTL and not kept.
 Synthesized at full size (``make synth SYNTH_TOP=mtf_stub_buf``), it moved
 the ideal-clock hold miss from the inputs to the register (-0.175 ns at
 ``A_DIN``, -0.149 ns at ``A_ADDR``, 1,578 endpoints below zero against 116),
-and the register's own inputs would still be launched 0.5 ns after an ideal
-clock while their flops see the clock tree. The cause is the input
+and under the same 0.5 ns budget the register's own inputs would still
+have been launched after an ideal clock while their flops see the clock
+tree. The cause is the input
 constraint, which gave the launching unit no clock insertion delay. The
 -0.083 ns that synthesis showed into a macro address pin is on the read
 address (``B_ADDR``) from ``read_slot_reg``, a path inside the unit.
@@ -454,7 +470,9 @@ and reports.
   nearly every flop's D and Q pin (most of the 8,988 flops are RAM words) and
   in chains behind them. We have not found why. The RAMs synthesized alone
   carry almost none (486 in the largest), so the engine and its four RAMs
-  came to 45,832 cells, 13,441 of them in the engine.
+  came to 45,832 cells, 13,441 of them in the engine. That run predates the
+  engine result path change, after which the engine piece has 13,339 cells
+  (README piece table).
 - The flow's ``REMOVE_ABC_BUFFERS`` was not used. It is deprecated, and it
   only removes the buffers at the floorplan, so the synthesized netlist
   would still hold them.
@@ -477,10 +495,12 @@ the gate-level section of ``doc/verification.rst``.
 
 ``mtf_z0_hist`` is one of the unit netlists (``GATE_PARTS.mtf_top``). Before
 it was listed there it was synthesized inside the top glue, so the joined
-netlist held it then too. Alone at the small size it synthesizes to 109,240
-cells in 140 s at one core. Of these, 57,475 are buffers and delay cells and
-7,186 are flops, and it has no SRAM macro. The top glue is then left with 9
-cells, 4 of them flops (``make gate GATE_CORES=1``).
+netlist held it then too. In the last ``make gate GATE_CORES=1``, made
+before ``syn/config.mk`` gave the small ``mtf_z0_hist`` the library's
+default wire-load model (see Layout), it synthesized alone to 109,240 cells
+in 140 s at one core. Of these, 57,475 were buffers and delay cells and
+7,186 flops, and it has no SRAM macro. The top glue was left with 9 cells,
+4 of them flops. ``make gate`` has not been run since that change.
 
 ``make gate`` with ``WIDE=1`` stops, because the benches are for the default
 build.

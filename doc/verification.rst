@@ -804,10 +804,14 @@ removed in the RTL:
   reset. This removes simulation pessimism only, because a start selects the
   seed, so any known content of the register gives the same result.
 
-With all three changes, ``make gate`` passes on the joined small-top netlist.
-The figures below are from the current RTL, with ``mtf_z0_hist`` synthesized
-as a part of its own. They were measured by ``make gate GATE_CORES=1`` with
-the default ``GATE_MEMORY``, except the last row.
+With all three changes, ``make gate`` passed on the joined small-top
+netlist. The figures below are with ``mtf_z0_hist`` synthesized as a part
+of its own, and were measured by ``make gate GATE_CORES=1`` with the
+default ``GATE_MEMORY``, except the last row. The run came before the
+vertex-field copy of ``mtf_track_sel`` became one register per entry
+(``5e7887b``) and before ``syn/config.mk`` gave the small ``mtf_z0_hist``
+the library's default wire-load model (``701ed86``). ``make gate`` has not
+been run since.
 
 .. list-table::
    :header-rows: 1
@@ -900,9 +904,10 @@ In the cases built on ``model/toysim.py`` the model's counts are 0, apart
 from ``LIST_FULL_CNT`` in ``record_fifo_stall`` (1), ``list_full``,
 ``kf_sat_phi_edge`` and the three ``reset_dp_overflow`` cases, and
 ``KF_SAT`` in ``kf_sat_phi_edge``, ``kf_sat_cot_edge``, ``kf_sat_qpt``,
-``kf_sat_z0`` and the three ``reset_dp_kf_sat`` cases. So the bounds of the
-three ``rst_n`` cases close at 0, and these cases mostly check that no count
-and no ``KF_SAT`` appears without a cause.
+``kf_sat_z0`` and the three ``reset_dp_kf_sat`` cases. In the other
+``rst_n`` cases among them every event's counts in ``X_events.cnt`` are
+therefore 0, and like the rest these cases mostly check that no count and
+no ``KF_SAT`` appears without a cause.
 
 ``list_full``, ``kf_sat_phi_edge`` and ``kf_sat_cot_edge`` reach the two
 counts on the toy detector's own modules and configuration, with muons that
@@ -1633,7 +1638,12 @@ Results
 
 The figures below are from ``make coverage`` over every unit bench of
 ``make test`` and every top-level case of the default and wide benches, all
-passing. The small cases of the default build are not in them.
+passing. The small cases of the default build are not in them. The table
+was taken before the vertex-field copy of ``mtf_track_sel`` became one
+register per entry (``5e7887b``). The ``make coverage`` of the last
+``.ci/run``, on ``a67a725``, counted 2,967 of 2,969 lines and 772 of 780
+branches, the figures of the README, and its rows per file have not been
+copied here.
 
 .. list-table::
    :header-rows: 1
@@ -2136,8 +2146,9 @@ time-out of ``FORMAL_TIMEOUT`` seconds (1200 by default) all fail the proof.
 
 A ``prove`` run is a k-induction and holds for every reachable state. A
 ``bmc`` run holds for the stated number of cycles after reset and says
-nothing beyond them. Before the solver runs, the scripts of ``kf_retire``
-and ``ht_readout_once`` flatten the design, split every net
+nothing beyond them. Before the solver runs, the scripts of ``kf_retire``,
+``ht_readout_once``, ``ht_readout_once_wide``, ``contract_mtf_ht`` and
+``contract_mtf_ht_wide`` flatten the design, split every net
 into bits and delete what the assertions and assumptions do not read. The
 cone is then exact to the bit, which took the Kalman proof from 137,000 to
 6,500 cells.
@@ -2468,7 +2479,9 @@ input marker of the unit. Age 1 is the cycle after it.
        ``DROPPED`` is saturated at 255), at most ``N_TRACK`` tracks, no
        header inside a frame, the trailer with the frame's tag, and after a
        reset that left a frame open the abort trailer (counts, event ID and
-       tag zero) ahead of any other beat. Task ``due``, under any
+       tag zero) ahead of any other beat. Tasks ``marks`` and ``span``: the
+       invariants of the ghost marks that count the events owed (their
+       steps, then their span). Task ``due``, under any
        ``tready``: every header, and the events it counts as dropped, have
        reached age 228 (a count of the due records less the headers sent
        and their ``DROPPED``). Task ``timing``, while ``tready`` has been
@@ -2479,9 +2492,9 @@ input marker of the unit. Age 1 is the cycle after it.
        frame, no track past the header's count, and the trailer counting
        every track of the header.
      - ``frame``: abc pdr after ``scorr`` and ``dc2``, prove. ``order``,
-       ``due`` and ``timing``: smtbmc bitwuzla, prove, k-induction depth 1
-       with invariants. All four tasks take any ``tready`` and a reset in
-       any cycle
+       ``marks``, ``span``, ``due`` and ``timing``: smtbmc bitwuzla, prove,
+       k-induction depth 1 with invariants. All six tasks take any
+       ``tready`` and a reset in any cycle
 
 The cuts remove what no marker depends on. ``mtf_link_rx`` has the stub
 words and the head of each deskew FIFO cut, ``mtf_stub_fmt`` the geometry
@@ -2694,13 +2707,14 @@ Composition of event_once
 ``event_once`` is checked by assume-guarantee composition over the contracts
 of the previous section.
 
-The top proof reads ``mtf_top`` in the small configuration with the nine
+The top proof reads ``mtf_top`` in the small configuration with the ten
 units of the event path as black boxes (``cutpoint -blackbox``), so their
 outputs are free in every cycle. Each contract is bound into ``mtf_top`` on
 the unit's nets with ``UNIT_PROOF = 0``. The proof then shows, for every
 reachable state, that every unit's input assumptions follow from its
-neighbours' guarantees and the lane and APB assumptions, and that the 14
-output properties follow from the guarantees. Only the reset synchronizers
+neighbours' guarantees and the lane and APB assumptions, and that the 17
+output properties (the assertions of ``formal/event_once_prop.sv`` not
+labelled ``inv_``) follow from the guarantees. Only the reset synchronizers
 and ``mtf_regs`` remain as RTL.
 
 Because every contracted marker output is a flop, each unit's guarantee at
@@ -3202,7 +3216,7 @@ event. These abstractions are used:
 - ``mtf_kf_update`` is read as a black box and cut in ``kf_retire``, so
   its outputs are free in every cycle. The engine retires
   from its own ring schedule, so no control passes through it.
-- ``event_once`` reads the nine units of the event path as black boxes and
+- ``event_once`` reads the ten units of the event path as black boxes and
   cuts their outputs, so every output is free in every cycle and limited
   only by the unit's contract. The datapath of every unit is outside the
   top proof. Its markers are covered by the unit proofs, and the fields
@@ -3468,8 +3482,10 @@ Known failures and limits
   simulation with the ``mtf_out`` contract bound, its assumptions checked
   as assertions.
 - A net split into bits no longer matches the witness map of SymbiYosys, so
-  a failing assertion in the scripts of ``kf_retire``, ``ht_readout_once``
-  and ``contract_mtf_ht`` ends as ``DONE (ERROR)`` with a witness signal mismatch instead of a trace. It still fails the
+  a failing assertion in the scripts that use ``splitnets`` (``kf_retire``,
+  ``ht_readout_once``, ``ht_readout_once_wide``, ``contract_mtf_ht`` and
+  ``contract_mtf_ht_wide``) ends as ``DONE (ERROR)`` with a witness signal
+  mismatch instead of a trace. It still fails the
   proof. For a trace, the run is repeated with ``splitnets -driver`` removed
   from the script.
 - The earlier failure of ``kf_retire`` at step 100 is fixed: the engine now

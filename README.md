@@ -91,7 +91,8 @@ passed and the last in its induction step. Its limit is now 40 minutes, and
 `make mutants/sby/M03` then passed alone in 7 minutes; `.ci/run` has not
 been run again since. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
-`make efficiency-wide`, `make fit-accuracy-wide`, `make vertex`,
+`make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
+`make vertex`, `make formal-once/track_sel_fields` and its `_fault` twin,
 `make synth`, `make area/<unit>`, `make pnr`, `make gate` and
 `make gate-rtl`.
 
@@ -275,7 +276,7 @@ PNR_STAGE=synth`, with the children of a parent as port shells
 
 Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` has not passed on
-the port budget of the layout tree.
+the port budget of `syn/constraint.sdc`.
 
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
   Four layouts miss, each with its best figure. The third attempts ran on
@@ -390,8 +391,12 @@ the port budget of the layout tree.
 - The close IDs and `MISSING` and `MISMATCH` flags of `mtf_link_rx` are
   checked against the vote of every window at 12 lanes in simulation
   (`mtf_link_rx_vote_chk`), but proven at 12 lanes only for the first
-  window, with headers on lanes 0 to 5 and `CTRL` held (the `make
-  formal/link_rx_vote_` proofs, depth 50). With headers on all 12 lanes the
+  window, with headers on lanes 0 to 5 and `CTRL` held, to a depth of 50
+  (`make formal/link_rx_vote_early`, `_close_47` to `_close_49`,
+  `_mismatch_low_47` to `_mismatch_low_49`, `_missing`, `_mismatch_high`
+  and `_cover`). The closes and `mismatch_low` reach that depth through
+  steps 0 to 46 in `early` and one step each, with `skip`, in the step
+  proofs, and the others run to depth 50 alone. With headers on all 12 lanes the
   first close of the single proof before the split stayed undecided after
   11 minutes, and that case has not been tried on the split proofs.
 - Between resets `event_once` keeps the slot timer locked. The starts of
@@ -402,7 +407,8 @@ the port budget of the layout tree.
   composition. That proof ran past its 20-minute limit in a loaded CI run
   with `abc pdr`, and is now a k-induction with invariants on the unit's
   timer that takes seconds. No formal run reaches an abort trailer, which
-  needs about 460 cycles from reset, and simulation sends one
+  needs a header on the port before the reset, some 230 cycles after the
+  first record of `mtf_out`, and simulation sends one
   (`reset_mid_frame`, `reset_dp`, `reset_apb_mid_frame`).
 - The header's `DROPPED` count saturates at 255, so after 256 or more
   events dropped in a row the next header's tag is not the last one plus
