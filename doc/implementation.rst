@@ -422,9 +422,13 @@ over.
 Commit ``eee442f`` gives ``mtf_kf`` a 1,500 x 1,500 um die at a placement
 density of 0.30, because at 22 % the placer still packed its glue to the
 piece density of 0.48, and it gives ``mtf_stub_fmt`` a 60 % antenna margin
-after global routing. ``mtf_kf`` then passed global routing. Both runs and
-the wide ``mtf_ht`` were stopped in detailed routing, with the figures in
-the README's known issues.
+after global routing. ``mtf_kf`` then routed without a violation but
+missed setup by 0.61 ns. Its hold repair had put ten delay cells on a path
+from a port of the reciprocal shell, because the ports are timed against
+the ideal clock while the glue's flops see a tree of 1.2 to 1.5 ns. The
+stopped detailed routes of that commit were resumed from their global
+routes with the same scripts. The figures are in the README's known
+issues.
 
 Units in pieces
 ~~~~~~~~~~~~~~~

@@ -247,10 +247,11 @@ run times are in `doc/implementation.rst` (Layout).
 | `mtf_regs` | 10,703 | 168,097 | 674 x 674 um | +2.67 / +4.10 ns | +0.45 / +0.20 ns | 10,803 nets, 0 DRC | pass, 36 min | `b5bf403` | `make pnr/mtf_regs` |
 | `mtf_rz_filter` | 40,960 | 681,899 | 1,510 x 1,510 um | +1.77 / +4.39 ns | +0.33 / +0.15 ns | 41,912 nets, 0 DRC | pass, 69 min | `b5bf403` | `make pnr/mtf_rz_filter` |
 | `mtf_track_sel` | 38,496 | 628,334 | 1,318 x 1,318 um | +1.31 / +5.77 ns | +0.46 / +0.19 ns | 38,449 nets, 0 DRC | pass, 103 min | `b5bf403` | `make pnr/mtf_track_sel` |
+| `mtf_kf` | 30,745 | 488,952 | 1,500 x 1,500 um | -0.61 / +3.33 ns | +0.48 / +0.20 ns | 31,996 nets, 0 DRC | fail, setup at the slow corner | `eee442f` | `make pnr/mtf_kf` |
 
-Not passed on this port budget: `mtf_stub_fmt`, `mtf_kf`, `mtf_z0_hist`
-and the wide `mtf_ht` (Known issues). Layouts on the earlier budget are
-not carried over.
+Not passed on this port budget: `mtf_stub_fmt`, `mtf_kf` (routed, but
+setup misses), `mtf_z0_hist` and the wide `mtf_ht` (Known issues). Layouts
+on the earlier budget are not carried over.
 
 Cells after synthesis of each piece are from `make pnr/<piece>
 PNR_STAGE=synth`, with the children of a parent as port shells
@@ -279,26 +280,35 @@ its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of `syn/constraint.sdc`.
 
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
-  Four layouts miss, each with its best figure. The third attempts ran on
-  `eee442f` and were stopped before landing, in detailed routing, to give
-  the machine to the CI run.
+  Four layouts miss, each with its best figure.
+  - `mtf_kf`: on a 1,500 x 1,500 um die at a density of 0.30 (`eee442f`)
+    it routed with no violation after the router's antenna repair, and met
+    hold, but missed setup at the slow corner by 0.61 ns (`make
+    pnr/mtf_kf`). The failing path runs from a port of the reciprocal shell
+    through ten hold delay cells. The glue's ports face its own engines on
+    the same clock tree, yet are timed against the ideal clock, so 4,310
+    of them needed hold repair against a tree of about 1.2 to 1.5 ns. A
+    port budget with the clock latency of the full-size `mtf_stub_buf` is
+    the next step, and has not been run to its end.
   - `mtf_stub_fmt`: its first route on `d5db7ac` reached 0 violations and,
     after the router's antenna repair of 33 nets, stayed at 4 to 27
-    violations for 58 iterations. With a 60 % antenna margin after global
-    routing it was at 3,223 violations after three iterations (`make
-    pnr/mtf_stub_fmt`). Best figure: 4 violations.
-  - `mtf_kf`: global routing stopped with congestion (GRT-0116) at 28 % and
-    at 22 % utilization. On a 1,500 x 1,500 um die at a density of 0.30 it
-    passed global routing and had 10,641 violations after the first
-    detailed-routing iteration (`make pnr/mtf_kf`).
-  - The wide `mtf_ht` had 4,865 violations after two iterations (`make
-    pnr/mtf_ht WIDE=1`).
-  - `mtf_z0_hist`, now synthesized with the library's default wire-load
-    model (55,701 cells instead of 109,240, `doc/implementation.rst`,
-    Layout), passed global routing with no overflow on `701ed86`. Its run
-    ended without a verdict in the first detailed-routing pass, at 12,246
-    violations after 30 % of it, and was not restarted (`make
-    pnr/mtf_z0_hist`).
+    violations for 58 iterations. On `eee442f`, with a 60 % antenna margin
+    after global routing, it again reached 0, the router again repaired 33
+    nets, and the route after the repair was at 48 violations when this
+    tree was written (`make pnr/mtf_stub_fmt`). A placement density of 0.40
+    instead of 0.60 was worse (4,063 violations after three passes) and
+    was stopped. Best figure: 4 violations.
+  - The wide `mtf_ht` stayed at 4,818 violations after four passes on
+    `eee442f` (`make pnr/mtf_ht WIDE=1`), nearly all Metal2 spacing faults
+    and shorts. With the lower Metal2 and Metal3 capacity of the pieces
+    (`syn/fastroute.tcl`) its first pass ended at 7,379 instead of 11,241,
+    but that run had not finished when this tree was written.
+  - `mtf_z0_hist`, synthesized with the library's default wire-load model
+    (55,701 cells instead of 109,240, `doc/implementation.rst`, Layout),
+    passed global routing with no overflow on `701ed86` and ended its first
+    detailed-routing pass at 58,504 violations (`make pnr/mtf_z0_hist`).
+    It was stopped there. A lower utilization with the pieces' routing
+    capacity has not been run to its end.
 - The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
   not been run to its end. On the loaded machine its parts took two hours
   for four of the eleven (`mtf_ht_array` alone two hours), and it was
