@@ -1,6 +1,8 @@
 // Formal wrapper for mtf_top with the units replaced by their contracts: every lane event leaves once, in order, on time.
 
-module event_once_prop (
+module event_once_prop #(
+    parameter bit FREE_TIMER = 1'b0  // CTRL and lanes free, slot-grid checks left out
+) (
     clk,
     s_axis_tdata,
     s_axis_tvalid,
@@ -136,7 +138,7 @@ module event_once_prop (
     if (!powered_reg) assume (!psel);
     if (apb_setup_reg || apb_wait_reg) assume (psel && penable && apb_now == apb_hold_reg);
     else assume (!penable);
-    if (enabled_reg || cycle_reg >= CYCLE_W'(LANE_START)) begin
+    if (!FREE_TIMER && (enabled_reg || cycle_reg >= CYCLE_W'(LANE_START))) begin
       assume (u_dut.cfg_en && !u_dut.cfg_relock);
     end
   end
@@ -184,14 +186,17 @@ module event_once_prop (
     end
   end
 
-  always_comb begin
-    if (!dp_rst_n || (!enabled_reg && cycle_reg < CYCLE_W'(LANE_START))) begin
-      assume (s_axis_tvalid == '0);
+  // With a free timer every lane beat is free.
+  if (!FREE_TIMER) begin : g_grid_lanes
+    always_comb begin
+      if (!dp_rst_n || (!enabled_reg && cycle_reg < CYCLE_W'(LANE_START))) begin
+        assume (s_axis_tvalid == '0);
+      end
+      for (int lane = 0; lane < N_LANE; lane++) begin
+        if (header_in[lane]) assume (in_window && !seen_reg[lane]);
+      end
+      if (window_close) assume (seen_reg[0] || header_in[0]);
     end
-    for (int lane = 0; lane < N_LANE; lane++) begin
-      if (header_in[lane]) assume (in_window && !seen_reg[lane]);
-    end
-    if (window_close) assume (seen_reg[0] || header_in[0]);
   end
 
   // OUTPUT BEATS
@@ -307,10 +312,13 @@ module event_once_prop (
     end
   end
 
-  header_on_grid :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(ready_reg && header_out) || (locked_reg && phase_reg == PHASE_W'(HEADER_PHASE) &&
-                                     since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
+  if (!FREE_TIMER) begin : g_grid_header
+    header_on_grid :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(ready_reg && header_out) || (locked_reg && phase_reg == PHASE_W'(HEADER_PHASE) &&
+                                       since_lock_reg >= CYCLE_W'(HEADER_DELAY)));
+  end
+
   frame_no_gap :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       !(ready_reg && frame_open_reg && !after_reset_reg) || (track_out || trailer_out) ||
@@ -366,25 +374,27 @@ module event_once_prop (
     end
   end
 
-  // A header held under a long stall can carry the same tag as an event 16
-  // slots later, so the order in time is checked with tready high.
-  header_not_early :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && ready_reg && own_header) || age_reg >= due_reg);
-  header_on_time :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && ready_reg && age_reg == due_reg) ||
-      (own_header && m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] == event_id_reg &&
-       m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W] == bunch_id_reg));
-  tracks_follow :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && ready_reg && age_reg > due_reg &&
-        age_reg <= due_reg + AGE_W'(tracks_reg)) || track_out);
-  trailer_follows :
-  assert property (@(posedge clk) disable iff (!dp_rst_n)
-      !(track_reg && ready_reg && age_reg == due_reg + trailer_after) ||
-      (trailer_out && trailer_tag == tag_reg &&
-       m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == tracks_reg));
+  if (!FREE_TIMER) begin : g_tracked
+    // A header held under a long stall can carry the same tag as an event 16
+    // slots later, so the order in time is checked with tready high.
+    header_not_early :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(track_reg && ready_reg && own_header) || age_reg >= due_reg);
+    header_on_time :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(track_reg && ready_reg && age_reg == due_reg) ||
+        (own_header && m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] == event_id_reg &&
+         m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W] == bunch_id_reg));
+    tracks_follow :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(track_reg && ready_reg && age_reg > due_reg &&
+          age_reg <= due_reg + AGE_W'(tracks_reg)) || track_out);
+    trailer_follows :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(track_reg && ready_reg && age_reg == due_reg + trailer_after) ||
+        (trailer_out && trailer_tag == tag_reg &&
+         m_axis_tdata[OTRL_NSENT_LSB+:NTRACKS_W] == tracks_reg));
+  end
 
   // CHAIN INVARIANTS
   // The history registers of neighbouring contracts follow the same markers,
@@ -438,6 +448,9 @@ module event_once_prop (
       inv_cand_tag : assert (!u_dut.u_stub_buf_contract.start_hist_reg[T_CAND_READY+1] ||
           u_dut.u_stub_collect_contract.last_tag_reg ==
           u_dut.u_stub_buf_contract.tag_hist_reg[T_CAND_READY+1]);
+      inv_grid_flags : assert (!(u_dut.u_rz_filter_contract.last_seen_reg &&
+          u_dut.u_rz_filter_contract.last_age_reg > 8'(T_JEV - T_LIST_DONE + 1)) ||
+          u_dut.u_kf_contract.last_flags_reg == u_dut.u_rz_filter_contract.last_flags_reg);
     end
   end
 
@@ -518,166 +531,430 @@ module event_once_prop (
         TAG_W'(entry);
   endfunction
 
-  logic [CYCLE_W-1:0] since;
-  logic grid_held;
+  if (!FREE_TIMER) begin : g_grid_inv
+    logic [CYCLE_W-1:0] since;
+    logic grid_held;
 
-  assign since = locked_reg ? since_lock_reg : '0;
-  assign grid_held = u_dut.u_link_rx_contract.grid_ok_reg;
+    assign since = locked_reg ? since_lock_reg : '0;
+    assign grid_held = u_dut.u_link_rx_contract.grid_ok_reg;
 
-  always_comb begin
-    if (dp_rst_n) begin
-      inv_grid_model : assert (grid_held &&
-          u_dut.u_link_rx_contract.locked_reg == locked_reg &&
-          u_dut.u_link_rx_contract.phase_reg == phase_reg &&
-          u_dut.u_link_rx_contract.slot_reg == slot_reg &&
-          u_dut.u_link_rx_contract.seen_reg == seen_reg);
-      inv_grid_since : assert (phase_reg < PHASE_W'(EVENT_PERIOD) && (locked_reg ?
-          (since_lock_reg == '1 || (since_lock_reg % EVENT_PERIOD == CYCLE_W'(phase_reg) &&
-                                    TAG_W'(since_lock_reg / EVENT_PERIOD) == slot_reg)) &&
-          (cycle_reg == '1 || int'(cycle_reg) >= (enabled_reg ? RESET_CYCLES + 2 : LANE_START) +
-                              int'(since_lock_reg)) &&
-          since_lock_reg != '0 :
-          since_lock_reg == '0 && slot_reg == '0 && phase_reg == '0 && seen_reg == '0));
-      inv_grid_raw : assert (
-          u_dut.u_link_rx_contract.out_started_reg == grid_seen(since, FIRST_RAW, 0) &&
-          (!grid_seen(since, FIRST_RAW, 0) ||
-           (8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(grid_age(phase_reg, FIRST_RAW, 0)) &&
-            u_dut.u_link_rx_contract.out_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_RAW, 0))));
-      inv_grid_rec : assert (
-          u_dut.u_stub_buf_contract.rec_started_reg == grid_seen(since, FIRST_REC, 0) &&
-          (!grid_seen(since, FIRST_REC, 0) ||
-           u_dut.u_stub_buf_contract.rec_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_REC, 0)));
-      inv_grid_cand : assert (
-          u_dut.u_stub_collect_contract.last_seen_reg == grid_seen(since, FIRST_CAND, 0) &&
-          u_dut.u_stub_collect_contract.early_seen_reg == grid_seen(since, FIRST_CAND, 1) &&
-          (!grid_seen(since, FIRST_CAND, 0) ||
-           (9'(u_dut.u_stub_collect_contract.last_age_reg) == grid_age(phase_reg, FIRST_CAND, 0) &&
-            u_dut.u_stub_collect_contract.last_tag_reg ==
-            grid_tag(phase_reg, slot_reg, FIRST_CAND, 0) &&
-            u_dut.u_stub_collect_contract.last_count_reg <= NCAND_W'(N_CAND))) &&
-          (!grid_seen(since, FIRST_CAND, 1) ||
-           (9'(u_dut.u_stub_collect_contract.early_age_reg) == grid_age(phase_reg, FIRST_CAND, 1) &&
-            u_dut.u_stub_collect_contract.early_tag_reg ==
-            grid_tag(phase_reg, slot_reg, FIRST_CAND, 1) &&
-            u_dut.u_stub_collect_contract.early_count_reg <= NCAND_W'(N_CAND))));
-      inv_grid_cev : assert (
-          u_dut.u_rz_filter_contract.last_seen_reg == grid_seen(since, FIRST_CEV, 0) &&
-          (!grid_seen(since, FIRST_CEV, 0) ||
-           (9'(u_dut.u_rz_filter_contract.last_age_reg) == grid_age(phase_reg, FIRST_CEV, 0) &&
-            u_dut.u_rz_filter_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_CEV, 0) &&
-            u_dut.u_rz_filter_contract.last_count ==
-            (u_dut.u_stub_collect_contract.last_age_reg == 8'(EVENT_PERIOD) ?
-             u_dut.u_stub_collect_contract.last_count_reg :
-             u_dut.u_stub_collect_contract.early_count_reg))));
-      inv_grid_jev : assert (
-          u_dut.u_kf_contract.last_seen_reg == grid_seen(since, FIRST_JEV, 0) &&
-          u_dut.u_kf_contract.early_seen_reg == grid_seen(since, FIRST_JEV, 1) &&
-          (!grid_seen(since, FIRST_JEV, 0) ||
-           (9'(u_dut.u_kf_contract.last_age_reg) == grid_age(phase_reg, FIRST_JEV, 0) &&
-            u_dut.u_kf_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 0) &&
-            u_dut.u_kf_contract.last_jobs_reg <= 7'(N_FIT) &&
-            u_dut.u_kf_contract.last_jobs_reg <= 7'(N_COMB) *
-            7'(u_dut.u_kf_contract.last_age_reg - 1'b1))) &&
-          (!grid_seen(since, FIRST_JEV, 1) ||
-           (9'(u_dut.u_kf_contract.early_age_reg) == grid_age(phase_reg, FIRST_JEV, 1) &&
-            u_dut.u_kf_contract.early_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 1) &&
-            u_dut.u_kf_contract.early_jobs_reg <= 7'(N_FIT))));
-      inv_grid_flags : assert (!(u_dut.u_rz_filter_contract.last_seen_reg &&
-          u_dut.u_rz_filter_contract.last_age_reg > 8'(T_JEV - T_LIST_DONE + 1)) ||
-          u_dut.u_kf_contract.last_flags_reg == u_dut.u_rz_filter_contract.last_flags_reg);
-    end
-  end
-
-  for (genvar age = 1; age <= BUF_HIST; age++) begin : g_grid_hist
     always_comb begin
       if (dp_rst_n) begin
-        if (age <= RAW_HIST) begin
-          inv_grid_raw_hist : assert (u_dut.u_link_rx_contract.start_hist_reg[age] ==
-              (since >= CYCLE_W'(FIRST_RAW - 1 + age) &&
-               phase_reg == PHASE_W'((FIRST_RAW - 1 + age) % EVENT_PERIOD)));
-        end
-        inv_grid_fs_hist : assert (u_dut.u_stub_buf_contract.start_hist_reg[age] ==
-            (since >= CYCLE_W'(FIRST_FS - 1 + age) &&
-             phase_reg == PHASE_W'((FIRST_FS - 1 + age) % EVENT_PERIOD)));
-      end
-    end
-  end
-
-  for (genvar entry = 0; entry < SEL_DEPTH; entry++) begin : g_grid_kev
-    always_comb begin
-      if (dp_rst_n) begin
-        inv_grid_kev : assert (
-            u_dut.u_track_sel_contract.seen_reg[entry] == grid_seen(since, FIRST_KEV, entry) &&
-            (!grid_seen(since, FIRST_KEV, entry) ||
-             (9'(u_dut.u_track_sel_contract.age_reg[entry]) ==
-              grid_age(phase_reg, FIRST_KEV, entry) &&
-              u_dut.u_track_sel_contract.tag_reg[entry] ==
-              grid_tag(phase_reg, slot_reg, FIRST_KEV, entry) &&
-              u_dut.u_track_sel_contract.nfit_reg[entry] <= NFIT_W'(N_FIT))));
-      end
-    end
-  end
-
-  always_comb begin
-    if (dp_rst_n) begin
-      inv_grid_vev : assert (
-          u_dut.u_z0_hist_contract.seen_reg[0] == grid_seen(since, FIRST_VEV, 0) &&
-          (!grid_seen(since, FIRST_VEV, 0) ||
-           (9'(u_dut.u_z0_hist_contract.age_reg[0]) == grid_age(phase_reg, FIRST_VEV, 0) &&
-            u_dut.u_z0_hist_contract.tag_reg[0] == grid_tag(phase_reg, slot_reg, FIRST_VEV, 0) &&
-            u_dut.u_z0_hist_contract.n_tracks_reg[0] <= NCAND_W'(N_TRACK))));
-    end
-  end
-
-  for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_grid_rec
-    always_comb begin
-      if (dp_rst_n) begin
+        inv_grid_model : assert (grid_held &&
+            u_dut.u_link_rx_contract.locked_reg == locked_reg &&
+            u_dut.u_link_rx_contract.phase_reg == phase_reg &&
+            u_dut.u_link_rx_contract.slot_reg == slot_reg &&
+            u_dut.u_link_rx_contract.seen_reg == seen_reg);
+        inv_grid_since : assert (phase_reg < PHASE_W'(EVENT_PERIOD) && (locked_reg ?
+            (since_lock_reg == '1 || (since_lock_reg % EVENT_PERIOD == CYCLE_W'(phase_reg) &&
+                                      TAG_W'(since_lock_reg / EVENT_PERIOD) == slot_reg)) &&
+            (cycle_reg == '1 || int'(cycle_reg) >= (enabled_reg ? RESET_CYCLES + 2 : LANE_START) +
+                                int'(since_lock_reg)) &&
+            since_lock_reg != '0 :
+            since_lock_reg == '0 && slot_reg == '0 && phase_reg == '0 && seen_reg == '0));
+        inv_grid_raw : assert (
+            u_dut.u_link_rx_contract.out_started_reg == grid_seen(since, FIRST_RAW, 0) &&
+            (!grid_seen(since, FIRST_RAW, 0) ||
+             (8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(grid_age(phase_reg, FIRST_RAW, 0)) &&
+              u_dut.u_link_rx_contract.out_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_RAW, 0))));
         inv_grid_rec : assert (
-            u_dut.u_out_contract.seen_reg[entry] == grid_seen(since, FIRST_REC, entry) &&
-            (!grid_seen(since, FIRST_REC, entry) ||
-             (u_dut.u_out_contract.age_reg[entry] == grid_age(phase_reg, FIRST_REC, entry) &&
-              u_dut.u_out_contract.tag_reg[entry] ==
-              grid_tag(phase_reg, slot_reg, FIRST_REC, entry))));
-        // the tracked event's record and IDs
-        inv_tracked_rec : assert (!(track_reg && age_reg != '1 &&
-            u_dut.u_out_contract.seen_reg[entry] &&
-            age_reg == u_dut.u_out_contract.age_reg[entry] + due_reg -
-            AGE_W'(RECORD_TO_HEADER)) ||
-            (u_dut.u_out_contract.tag_reg[entry] == tag_reg &&
-             u_dut.u_out_contract.event_id_reg[entry] == event_id_reg &&
-             u_dut.u_out_contract.bunch_id_reg[entry] == bunch_id_reg));
+            u_dut.u_stub_buf_contract.rec_started_reg == grid_seen(since, FIRST_REC, 0) &&
+            (!grid_seen(since, FIRST_REC, 0) ||
+             u_dut.u_stub_buf_contract.rec_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_REC, 0)));
+        inv_grid_cand : assert (
+            u_dut.u_stub_collect_contract.last_seen_reg == grid_seen(since, FIRST_CAND, 0) &&
+            u_dut.u_stub_collect_contract.early_seen_reg == grid_seen(since, FIRST_CAND, 1) &&
+            (!grid_seen(since, FIRST_CAND, 0) ||
+             (9'(u_dut.u_stub_collect_contract.last_age_reg) == grid_age(phase_reg, FIRST_CAND, 0) &&
+              u_dut.u_stub_collect_contract.last_tag_reg ==
+              grid_tag(phase_reg, slot_reg, FIRST_CAND, 0) &&
+              u_dut.u_stub_collect_contract.last_count_reg <= NCAND_W'(N_CAND))) &&
+            (!grid_seen(since, FIRST_CAND, 1) ||
+             (9'(u_dut.u_stub_collect_contract.early_age_reg) == grid_age(phase_reg, FIRST_CAND, 1) &&
+              u_dut.u_stub_collect_contract.early_tag_reg ==
+              grid_tag(phase_reg, slot_reg, FIRST_CAND, 1) &&
+              u_dut.u_stub_collect_contract.early_count_reg <= NCAND_W'(N_CAND))));
+        inv_grid_cev : assert (
+            u_dut.u_rz_filter_contract.last_seen_reg == grid_seen(since, FIRST_CEV, 0) &&
+            (!grid_seen(since, FIRST_CEV, 0) ||
+             (9'(u_dut.u_rz_filter_contract.last_age_reg) == grid_age(phase_reg, FIRST_CEV, 0) &&
+              u_dut.u_rz_filter_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_CEV, 0) &&
+              u_dut.u_rz_filter_contract.last_count ==
+              (u_dut.u_stub_collect_contract.last_age_reg == 8'(EVENT_PERIOD) ?
+               u_dut.u_stub_collect_contract.last_count_reg :
+               u_dut.u_stub_collect_contract.early_count_reg))));
+        inv_grid_jev : assert (
+            u_dut.u_kf_contract.last_seen_reg == grid_seen(since, FIRST_JEV, 0) &&
+            u_dut.u_kf_contract.early_seen_reg == grid_seen(since, FIRST_JEV, 1) &&
+            (!grid_seen(since, FIRST_JEV, 0) ||
+             (9'(u_dut.u_kf_contract.last_age_reg) == grid_age(phase_reg, FIRST_JEV, 0) &&
+              u_dut.u_kf_contract.last_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 0) &&
+              u_dut.u_kf_contract.last_jobs_reg <= 7'(N_FIT) &&
+              u_dut.u_kf_contract.last_jobs_reg <= 7'(N_COMB) *
+              7'(u_dut.u_kf_contract.last_age_reg - 1'b1))) &&
+            (!grid_seen(since, FIRST_JEV, 1) ||
+             (9'(u_dut.u_kf_contract.early_age_reg) == grid_age(phase_reg, FIRST_JEV, 1) &&
+              u_dut.u_kf_contract.early_tag_reg == grid_tag(phase_reg, slot_reg, FIRST_JEV, 1) &&
+              u_dut.u_kf_contract.early_jobs_reg <= 7'(N_FIT))));
+      end
+    end
+
+    for (genvar age = 1; age <= BUF_HIST; age++) begin : g_grid_hist
+      always_comb begin
+        if (dp_rst_n) begin
+          if (age <= RAW_HIST) begin
+            inv_grid_raw_hist : assert (u_dut.u_link_rx_contract.start_hist_reg[age] ==
+                (since >= CYCLE_W'(FIRST_RAW - 1 + age) &&
+                 phase_reg == PHASE_W'((FIRST_RAW - 1 + age) % EVENT_PERIOD)));
+          end
+          inv_grid_fs_hist : assert (u_dut.u_stub_buf_contract.start_hist_reg[age] ==
+              (since >= CYCLE_W'(FIRST_FS - 1 + age) &&
+               phase_reg == PHASE_W'((FIRST_FS - 1 + age) % EVENT_PERIOD)));
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < SEL_DEPTH; entry++) begin : g_grid_kev
+      always_comb begin
+        if (dp_rst_n) begin
+          inv_grid_kev : assert (
+              u_dut.u_track_sel_contract.seen_reg[entry] == grid_seen(since, FIRST_KEV, entry) &&
+              (!grid_seen(since, FIRST_KEV, entry) ||
+               (9'(u_dut.u_track_sel_contract.age_reg[entry]) ==
+                grid_age(phase_reg, FIRST_KEV, entry) &&
+                u_dut.u_track_sel_contract.tag_reg[entry] ==
+                grid_tag(phase_reg, slot_reg, FIRST_KEV, entry) &&
+                u_dut.u_track_sel_contract.nfit_reg[entry] <= NFIT_W'(N_FIT))));
+        end
+      end
+    end
+
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_grid_vev : assert (
+            u_dut.u_z0_hist_contract.seen_reg[0] == grid_seen(since, FIRST_VEV, 0) &&
+            (!grid_seen(since, FIRST_VEV, 0) ||
+             (9'(u_dut.u_z0_hist_contract.age_reg[0]) == grid_age(phase_reg, FIRST_VEV, 0) &&
+              u_dut.u_z0_hist_contract.tag_reg[0] == grid_tag(phase_reg, slot_reg, FIRST_VEV, 0) &&
+              u_dut.u_z0_hist_contract.n_tracks_reg[0] <= NCAND_W'(N_TRACK))));
+      end
+    end
+
+    for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_grid_rec
+      always_comb begin
+        if (dp_rst_n) begin
+          inv_grid_rec : assert (
+              u_dut.u_out_contract.seen_reg[entry] == grid_seen(since, FIRST_REC, entry) &&
+              (!grid_seen(since, FIRST_REC, entry) ||
+               (u_dut.u_out_contract.age_reg[entry] == grid_age(phase_reg, FIRST_REC, entry) &&
+                u_dut.u_out_contract.tag_reg[entry] ==
+                grid_tag(phase_reg, slot_reg, FIRST_REC, entry))));
+          // the tracked event's record and IDs
+          inv_tracked_rec : assert (!(track_reg && age_reg != '1 &&
+              u_dut.u_out_contract.seen_reg[entry] &&
+              age_reg == u_dut.u_out_contract.age_reg[entry] + due_reg -
+              AGE_W'(RECORD_TO_HEADER)) ||
+              (u_dut.u_out_contract.tag_reg[entry] == tag_reg &&
+               u_dut.u_out_contract.event_id_reg[entry] == event_id_reg &&
+               u_dut.u_out_contract.bunch_id_reg[entry] == bunch_id_reg));
+        end
+      end
+    end
+
+    // TRACKED EVENT INVARIANTS
+    // The tracked slot's centre lies at_centre cycles back.
+    logic signed [AGE_W+1:0] at_centre;
+    logic [AGE_W-1:0] at_close;
+
+    assign at_centre = $signed({2'b00, age_reg}) + (AGE_W + 2)'(HEADER_DELAY) -
+        $signed({2'b00, due_reg});
+    assign at_close = due_reg - AGE_W'(HEADER_DELAY - (FIRST_RAW - 1) - L_FMT - T_CLOSE + 1);
+
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_tracked_due : assert (!track_reg || (tracked_reg && age_reg != '0 &&
+            due_reg <= AGE_W'(HEADER_DELAY + SKEW_MAX) && due_reg >= AGE_W'(HEADER_DELAY - SKEW_MAX) &&
+            (!(ready_reg && age_reg > due_reg) || tracks_reg <= NTRACKS_W'(N_TRACK))));
+        inv_tracked_grid : assert (!(track_reg && age_reg != '1) || (locked_reg &&
+            since_lock_reg >= CYCLE_W'(age_reg) &&
+            (at_centre >= 0 ?
+             int'(phase_reg) == int'(at_centre) % EVENT_PERIOD &&
+             tag_reg == slot_reg - TAG_W'(int'(at_centre) / EVENT_PERIOD) :
+             int'(phase_reg) == int'(at_centre) + EVENT_PERIOD && tag_reg == slot_reg + 1'b1)));
+        inv_tracked_seen : assert (!(track_reg && age_reg != '1 && at_centre < WIN_OPEN) ||
+                                   seen_reg[0]);
+        inv_tracked_lane0 : assert (!(track_reg && age_reg <= at_close) ||
+            u_dut.u_link_rx_contract.lane0_id_reg[tag_reg[0]] == {bunch_id_reg, event_id_reg});
+        inv_tracked_close : assert (!(track_reg && age_reg > at_close &&
+            age_reg <= at_close + AGE_W'(EVENT_PERIOD)) ||
+            (u_dut.u_stub_buf_contract.close_event_reg == event_id_reg &&
+             u_dut.u_stub_buf_contract.close_bunch_reg == bunch_id_reg));
       end
     end
   end
 
-  // TRACKED EVENT INVARIANTS
-  // The tracked slot's centre lies at_centre cycles back.
-  logic signed [AGE_W+1:0] at_centre;
-  logic [AGE_W-1:0] at_close;
+  // RESET INVARIANTS
+  // The prove depth of the locked form covers the reset synchronizers. With
+  // a free timer the proof runs at depth 1, so they are tied to the inputs.
+  if (FREE_TIMER) begin : g_reset_inv
+    logic [1:0] rst_hist_reg;
+    logic [1:0] presetn_hist_reg;
 
-  assign at_centre = $signed({2'b00, age_reg}) + (AGE_W + 2)'(HEADER_DELAY) -
-      $signed({2'b00, due_reg});
-  assign at_close = due_reg - AGE_W'(HEADER_DELAY - (FIRST_RAW - 1) - L_FMT - T_CLOSE + 1);
+    always_ff @(posedge clk) begin
+      rst_hist_reg <= {rst_hist_reg[0], rst_n};
+      presetn_hist_reg <= {presetn_hist_reg[0], presetn};
+    end
 
-  always_comb begin
-    if (dp_rst_n) begin
-      inv_tracked_due : assert (!track_reg || (tracked_reg && age_reg != '0 &&
-          due_reg <= AGE_W'(HEADER_DELAY + SKEW_MAX) && due_reg >= AGE_W'(HEADER_DELAY - SKEW_MAX) &&
-          (!(ready_reg && age_reg > due_reg) || tracks_reg <= NTRACKS_W'(N_TRACK))));
-      inv_tracked_grid : assert (!(track_reg && age_reg != '1) || (locked_reg &&
-          since_lock_reg >= CYCLE_W'(age_reg) &&
-          (at_centre >= 0 ?
-           int'(phase_reg) == int'(at_centre) % EVENT_PERIOD &&
-           tag_reg == slot_reg - TAG_W'(int'(at_centre) / EVENT_PERIOD) :
-           int'(phase_reg) == int'(at_centre) + EVENT_PERIOD && tag_reg == slot_reg + 1'b1)));
-      inv_tracked_seen : assert (!(track_reg && age_reg != '1 && at_centre < WIN_OPEN) ||
-                                 seen_reg[0]);
-      inv_tracked_lane0 : assert (!(track_reg && age_reg <= at_close) ||
-          u_dut.u_link_rx_contract.lane0_id_reg[tag_reg[0]] == {bunch_id_reg, event_id_reg});
-      inv_tracked_close : assert (!(track_reg && age_reg > at_close &&
-          age_reg <= at_close + AGE_W'(EVENT_PERIOD)) ||
-          (u_dut.u_stub_buf_contract.close_event_reg == event_id_reg &&
-           u_dut.u_stub_buf_contract.close_bunch_reg == bunch_id_reg));
+    logic presetn_held;  // presetn stayed high through the last reset
+    logic cut_reg = 1'b1;  // both inputs low since the datapath last ran
+
+    always_ff @(posedge clk) begin
+      if (!presetn) cut_reg <= 1'b1;
+      else if (dp_rst_n) cut_reg <= 1'b0;
+    end
+
+    assign presetn_held = powered_reg && !regs_reset_reg;
+
+    always_comb begin
+      inv_sync_hist : assert (
+          (cycle_reg == '0 || (rst_hist_reg[0] == (cycle_reg >= CYCLE_W'(RESET_CYCLES + 1)) &&
+                               presetn_hist_reg[0] ==
+                               (cycle_reg >= CYCLE_W'(RESET_CYCLES + 1) || presetn_held))) &&
+          (cycle_reg <= CYCLE_W'(1) ||
+           (rst_hist_reg[1] == (cycle_reg >= CYCLE_W'(RESET_CYCLES + 2)) &&
+            presetn_hist_reg[1] == (cycle_reg >= CYCLE_W'(RESET_CYCLES + 2) || presetn_held))));
+      inv_sync_stages : assert (
+          u_dut.u_dp_reset_sync.stage_reg ==
+          {rst_n && rst_hist_reg == 2'b11, rst_n && rst_hist_reg[0]} &&
+          u_dut.u_reg_reset_sync.stage_reg ==
+          {presetn && presetn_hist_reg == 2'b11, presetn && presetn_hist_reg[0]});
+      inv_frame_cut : assert ((presetn_hist_reg == 2'b11 || cut_reg) &&
+          (!cut_reg || (!powered_reg && cycle_reg == '0) ||
+           (!frame_open_reg && !u_dut.u_out_contract.frame_open_reg)));
+    end
+  end
+
+  // RAW START HISTORY
+  // With a free timer the raw starts keep no period, so the history of every
+  // contract follows the ages of the last raw starts instead of the grid.
+  // Entry 0 is the newest start, and entry k carries the newest tag less k.
+  // An event reaches the contract of <marker> at raw start age
+  // FIRST_<marker> - FIRST_RAW + 1, and the entries that have not reached it
+  // yet are counted in front of its own.
+  localparam integer GHOST_DEPTH =
+      (FIRST_REC - FIRST_RAW + EVENT_PERIOD - 1) / EVENT_PERIOD + OUT_DEPTH;
+  localparam integer GHOST_W = 10;
+  localparam integer PENDING_W = 4;
+
+  function automatic logic [PENDING_W-1:0] ghost_pending(
+      input logic [GHOST_DEPTH-1:0] seen, input logic [GHOST_DEPTH*GHOST_W-1:0] ages,
+      input integer first);
+    ghost_pending = '0;
+    for (int k = 0; k < GHOST_DEPTH; k++) begin
+      if (seen[k] && int'(ages[k*GHOST_W+:GHOST_W]) <= first - FIRST_RAW) begin
+        ghost_pending = ghost_pending + 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic logic ghost_hit(input logic [GHOST_DEPTH-1:0] seen,
+                                     input logic [GHOST_DEPTH*GHOST_W-1:0] ages,
+                                     input integer age);
+    ghost_hit = 1'b0;
+    for (int k = 0; k < GHOST_DEPTH; k++) begin
+      if (seen[k] && ages[k*GHOST_W+:GHOST_W] == GHOST_W'(age)) ghost_hit = 1'b1;
+    end
+  endfunction
+
+  if (FREE_TIMER) begin : g_ghost
+    logic [GHOST_DEPTH-1:0] starts_reg;
+    logic [GHOST_DEPTH*GHOST_W-1:0] ages_reg;
+    logic [TAG_W-1:0] newest_tag;
+
+    assign newest_tag = u_dut.u_link_rx_contract.out_tag_reg;
+
+    always_ff @(posedge clk) begin
+      if (!dp_rst_n) begin
+        starts_reg <= '0;
+        ages_reg <= '0;
+      end else begin
+        for (int k = 0; k < GHOST_DEPTH; k++) begin
+          if (u_dut.u_link_rx_contract.m_raw_start) begin
+            if (k == 0) begin
+              starts_reg[k] <= 1'b1;
+              ages_reg[k*GHOST_W+:GHOST_W] <= GHOST_W'(1);
+            end else begin
+              starts_reg[k] <= starts_reg[k-1];
+              ages_reg[k*GHOST_W+:GHOST_W] <= ages_reg[(k-1)*GHOST_W+:GHOST_W] == '1 ?
+                  '1 : ages_reg[(k-1)*GHOST_W+:GHOST_W] + 1'b1;
+            end
+          end else if (ages_reg[k*GHOST_W+:GHOST_W] != '1) begin
+            ages_reg[k*GHOST_W+:GHOST_W] <= ages_reg[k*GHOST_W+:GHOST_W] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // Entry of the contract of <marker> in the history
+    function automatic logic [PENDING_W:0] entry_index(input integer first, input integer entry);
+      return {1'b0, ghost_pending(starts_reg, ages_reg, first)} + (PENDING_W + 1)'(entry);
+    endfunction
+
+    function automatic logic entry_seen(input integer first, input integer entry);
+      logic [PENDING_W:0] at;
+      at = entry_index(first, entry);
+      return at < (PENDING_W + 1)'(GHOST_DEPTH) && starts_reg[at];
+    endfunction
+
+    function automatic logic [GHOST_W-1:0] entry_age(input integer first, input integer entry,
+                                               input integer limit);
+      logic [GHOST_W-1:0] raw;
+      raw = ages_reg[entry_index(first, entry)*GHOST_W+:GHOST_W] - GHOST_W'(first - FIRST_RAW);
+      return raw > GHOST_W'(limit) ? GHOST_W'(limit) : raw;
+    endfunction
+
+    function automatic logic [TAG_W-1:0] entry_tag(input integer first, input integer entry);
+      return newest_tag - TAG_W'(entry_index(first, entry));
+    endfunction
+
+    // HEADERS ON THE RAW STARTS
+    // With tready high since reset, a header leaves only RAW_TO_HEADER cycles
+    // after a raw start, and every raw start has its header then, with its
+    // tag. The slot centre lies START_PHASE cycles before the raw start.
+    localparam integer START_PHASE = SLOT_START + L_IN - L_FMT;
+    localparam integer RAW_TO_HEADER = HEADER_DELAY - START_PHASE;
+
+    logic header_due;
+    logic [TAG_W-1:0] header_due_tag;
+
+    always_comb begin
+      header_due = 1'b0;
+      header_due_tag = '0;
+      for (int k = 0; k < GHOST_DEPTH; k++) begin
+        if (starts_reg[k] && ages_reg[k*GHOST_W+:GHOST_W] == GHOST_W'(RAW_TO_HEADER)) begin
+          header_due = 1'b1;
+          header_due_tag = newest_tag - TAG_W'(k);
+        end
+      end
+    end
+
+    header_on_release :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(ready_reg && header_out) || header_due);
+    release_header_on_time :
+    assert property (@(posedge clk) disable iff (!dp_rst_n)
+        !(ready_reg && header_due) || (header_out && header_tag == header_due_tag));
+
+    for (genvar k = 0; k < GHOST_DEPTH; k++) begin : g_entry
+      always_comb begin
+        if (dp_rst_n) begin
+          inv_ghost_age : assert (!starts_reg[k] || ages_reg[k*GHOST_W+:GHOST_W] != '0);
+          if (k > 0) begin
+            inv_ghost_apart : assert (!starts_reg[k] || (starts_reg[k-1] &&
+                (ages_reg[k*GHOST_W+:GHOST_W] == '1 ||
+                 {1'b0, ages_reg[k*GHOST_W+:GHOST_W]} >=
+                 {1'b0, ages_reg[(k-1)*GHOST_W+:GHOST_W]} + (GHOST_W + 1)'(EVENT_PERIOD))));
+          end
+          if (k < GHOST_DEPTH - 1) begin
+            inv_ghost_first : assert (!(starts_reg[k] && !starts_reg[k+1]) ||
+                                      newest_tag == TAG_W'(k));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_ghost_raw : assert (
+            u_dut.u_link_rx_contract.out_started_reg == starts_reg[0] &&
+            (!starts_reg[0] ||
+             8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(entry_age(FIRST_RAW, 0, 255))));
+        inv_ghost_rec : assert (
+            u_dut.u_stub_buf_contract.rec_started_reg == entry_seen(FIRST_REC, 0) &&
+            (!entry_seen(FIRST_REC, 0) || u_dut.u_stub_buf_contract.rec_tag_reg == entry_tag(FIRST_REC, 0)));
+        inv_ghost_cand : assert (
+            u_dut.u_stub_collect_contract.last_seen_reg == entry_seen(FIRST_CAND, 0) &&
+            u_dut.u_stub_collect_contract.early_seen_reg == entry_seen(FIRST_CAND, 1) &&
+            (!entry_seen(FIRST_CAND, 0) ||
+             (GHOST_W'(u_dut.u_stub_collect_contract.last_age_reg) == entry_age(FIRST_CAND, 0, 255) &&
+              u_dut.u_stub_collect_contract.last_tag_reg == entry_tag(FIRST_CAND, 0) &&
+              u_dut.u_stub_collect_contract.last_count_reg <= NCAND_W'(N_CAND))) &&
+            (!entry_seen(FIRST_CAND, 1) ||
+             (GHOST_W'(u_dut.u_stub_collect_contract.early_age_reg) == entry_age(FIRST_CAND, 1, 255) &&
+              u_dut.u_stub_collect_contract.early_tag_reg == entry_tag(FIRST_CAND, 1) &&
+              u_dut.u_stub_collect_contract.early_count_reg <= NCAND_W'(N_CAND))));
+        // The marker of rz_filter is the last candidate set or the one before
+        inv_ghost_cev : assert (
+            u_dut.u_rz_filter_contract.last_seen_reg == entry_seen(FIRST_CEV, 0) &&
+            (!entry_seen(FIRST_CEV, 0) ||
+             (GHOST_W'(u_dut.u_rz_filter_contract.last_age_reg) == entry_age(FIRST_CEV, 0, 255) &&
+              u_dut.u_rz_filter_contract.last_tag_reg == entry_tag(FIRST_CEV, 0) &&
+              u_dut.u_rz_filter_contract.last_count ==
+              (entry_index(FIRST_CEV, 0) == entry_index(FIRST_CAND, 0) ?
+               u_dut.u_stub_collect_contract.last_count_reg :
+               u_dut.u_stub_collect_contract.early_count_reg))));
+        // No job arrives after age N_CAND, so the job count is checked with
+        // the age only below it, where the product cannot overflow.
+        inv_ghost_jev : assert (
+            u_dut.u_kf_contract.last_seen_reg == entry_seen(FIRST_JEV, 0) &&
+            u_dut.u_kf_contract.early_seen_reg == entry_seen(FIRST_JEV, 1) &&
+            (!entry_seen(FIRST_JEV, 0) ||
+             (GHOST_W'(u_dut.u_kf_contract.last_age_reg) == entry_age(FIRST_JEV, 0, 255) &&
+              u_dut.u_kf_contract.last_tag_reg == entry_tag(FIRST_JEV, 0) &&
+              u_dut.u_kf_contract.last_jobs_reg <= 7'(N_FIT) &&
+              (u_dut.u_kf_contract.last_age_reg > 8'(N_CAND) ||
+               u_dut.u_kf_contract.last_jobs_reg <= 7'(N_COMB) *
+               7'(u_dut.u_kf_contract.last_age_reg - 1'b1)))) &&
+            (!entry_seen(FIRST_JEV, 1) ||
+             (GHOST_W'(u_dut.u_kf_contract.early_age_reg) == entry_age(FIRST_JEV, 1, 255) &&
+              u_dut.u_kf_contract.early_tag_reg == entry_tag(FIRST_JEV, 1) &&
+              u_dut.u_kf_contract.early_jobs_reg <= 7'(N_FIT))));
+        inv_ghost_vev : assert (
+            u_dut.u_z0_hist_contract.seen_reg[0] == entry_seen(FIRST_VEV, 0) &&
+            (!entry_seen(FIRST_VEV, 0) ||
+             (GHOST_W'(u_dut.u_z0_hist_contract.age_reg[0]) == entry_age(FIRST_VEV, 0, 255) &&
+              u_dut.u_z0_hist_contract.tag_reg[0] == entry_tag(FIRST_VEV, 0) &&
+              u_dut.u_z0_hist_contract.n_tracks_reg[0] <= NCAND_W'(N_TRACK))));
+      end
+    end
+
+    for (genvar age_at = 1; age_at <= BUF_HIST; age_at++) begin : g_hist
+      always_comb begin
+        if (dp_rst_n) begin
+          if (age_at <= RAW_HIST) begin
+            inv_ghost_raw_hist : assert (u_dut.u_link_rx_contract.start_hist_reg[age_at] ==
+                ghost_hit(starts_reg, ages_reg, age_at));
+          end
+          inv_ghost_fs_hist : assert (u_dut.u_stub_buf_contract.start_hist_reg[age_at] ==
+              ghost_hit(starts_reg, ages_reg, FIRST_FS - FIRST_RAW + age_at));
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < SEL_DEPTH; entry++) begin : g_kev
+      always_comb begin
+        if (dp_rst_n) begin
+          inv_ghost_kev : assert (
+              u_dut.u_track_sel_contract.seen_reg[entry] == entry_seen(FIRST_KEV, entry) &&
+              (!entry_seen(FIRST_KEV, entry) ||
+               (GHOST_W'(u_dut.u_track_sel_contract.age_reg[entry]) ==
+                entry_age(FIRST_KEV, entry, 255) &&
+                u_dut.u_track_sel_contract.tag_reg[entry] == entry_tag(FIRST_KEV, entry) &&
+                u_dut.u_track_sel_contract.nfit_reg[entry] <= NFIT_W'(N_FIT))));
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_rec
+      always_comb begin
+        if (dp_rst_n) begin
+          inv_ghost_rec : assert (
+              u_dut.u_out_contract.seen_reg[entry] == entry_seen(FIRST_REC, entry) &&
+              (!entry_seen(FIRST_REC, entry) ||
+               (GHOST_W'(u_dut.u_out_contract.age_reg[entry]) == entry_age(FIRST_REC, entry, 511) &&
+                u_dut.u_out_contract.tag_reg[entry] == entry_tag(FIRST_REC, entry))));
+        end
+      end
     end
   end
 
@@ -704,14 +981,21 @@ module event_once_prop (
                                 u_dut.u_out_contract.frame_tracks_reg &&
                                 NCAND_W'(beats_reg) == u_dut.u_out_contract.beats_reg)) &&
           (!frame_open_reg || after_reset_reg || !first_header_reg));
-      inv_tracked_frame : assert (!(track_reg && ready_reg && age_reg > due_reg &&
-          age_reg <= due_reg + trailer_after) ||
-          (frame_open_reg && frame_tag_reg == tag_reg && frame_tracks_reg == tracks_reg &&
-           u_dut.u_out_contract.frame_tracks_reg == NCAND_W'(tracks_reg) &&
-           AGE_W'(beats_reg) == (age_reg - due_reg - 1'b1 < AGE_W'(tracks_reg) ?
-                                 age_reg - due_reg - 1'b1 : AGE_W'(tracks_reg)) &&
-           AGE_W'(since_header_reg) == (age_reg - due_reg < AGE_W'(VTX_AFTER) ?
-                                        age_reg - due_reg : AGE_W'(VTX_AFTER))));
+    end
+  end
+
+  if (!FREE_TIMER) begin : g_tracked_frame
+    always_comb begin
+      if (dp_rst_n) begin
+        inv_tracked_frame : assert (!(track_reg && ready_reg && age_reg > due_reg &&
+            age_reg <= due_reg + trailer_after) ||
+            (frame_open_reg && frame_tag_reg == tag_reg && frame_tracks_reg == tracks_reg &&
+             u_dut.u_out_contract.frame_tracks_reg == NCAND_W'(tracks_reg) &&
+             AGE_W'(beats_reg) == (age_reg - due_reg - 1'b1 < AGE_W'(tracks_reg) ?
+                                   age_reg - due_reg - 1'b1 : AGE_W'(tracks_reg)) &&
+             AGE_W'(since_header_reg) == (age_reg - due_reg < AGE_W'(VTX_AFTER) ?
+                                          age_reg - due_reg : AGE_W'(VTX_AFTER))));
+      end
     end
   end
 
