@@ -11,7 +11,7 @@ stream: abc scorr; dc2; pdr
 grid: smtbmc yices
 
 [script]
-read_slang -DMTF_SMALL --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v contract_mtf_link_rx.sv contract_mtf_link_rx_inv.sv contract_bind.sv
+read_slang -DMTF_SMALL --no-implicit-memories --top mtf_link_rx mtf_crc16_64.v mtf_link_lane.v mtf_link_rx.v link_rx_relock_prop.sv contract_mtf_link_rx.sv contract_mtf_link_rx_inv.sv contract_bind.sv
 hierarchy -top mtf_link_rx
 
 # Stub words and the parity of the deskew head
@@ -94,5 +94,6 @@ rtl/mtf_defs.vh
 rtl/mtf_crc16_64.v
 rtl/mtf_link_lane.v
 rtl/mtf_link_rx.v
+formal/link_rx_relock_prop.sv
 formal/contract_mtf_link_rx.sv
 formal/contract_mtf_link_rx_inv.sv

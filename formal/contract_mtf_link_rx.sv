@@ -1,4 +1,4 @@
-// Event-marker contract of mtf_link_rx: starts and closes on the slot grid of the lane headers.
+// Event-marker contract of mtf_link_rx: starts and closes on the slot timer of the lane headers.
 
 module mtf_link_rx_contract #(
     parameter integer UNIT_PROOF = 1
@@ -110,6 +110,23 @@ module mtf_link_rx_contract #(
           s_axis_tdata[HDR_EVENT_LSB+:ID_W];
     end
   end
+
+  // SLOT TIMER
+  // The raw starts and their tags against the slot timer of the lane
+  // headers and CTRL, unlock and relock included, for any lane input.
+  link_rx_relock_prop #(
+      .UNIT_PROOF(UNIT_PROOF)
+  ) u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .cfg_en       (cfg_en),
+      .cfg_relock   (cfg_relock),
+      .m_raw_start  (m_raw_start),
+      .m_raw_tag    (m_raw_tag)
+  );
 
   // OUTPUT MARKERS
   logic out_started_reg;

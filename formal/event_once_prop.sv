@@ -734,15 +734,18 @@ module event_once_prop #(
     end
   end
 
-  // RAW START HISTORY
-  // With a free timer the raw starts keep no period, so the history of every
-  // contract follows the ages of the last raw starts instead of the grid.
-  // Entry 0 is the newest start, and entry k carries the newest tag less k.
-  // An event reaches the contract of <marker> at raw start age
-  // FIRST_<marker> - FIRST_RAW + 1, and the entries that have not reached it
-  // yet are counted in front of its own.
+  // RELEASE HISTORY
+  // With a free timer the events keep no period, so the history of every
+  // contract follows the ages of the last events released by the slot timer
+  // of the mtf_link_rx contract instead of the grid. Age 1 is the cycle after
+  // the window end. Entry 0 is the newest event, and entry k carries the
+  // newest tag less k. An event reaches the contract of <marker> at age
+  // FIRST_<marker> - FIRST_RELEASE + 1, and the entries that have not
+  // reached it yet are counted in front of its own.
+  localparam integer RAW_DELAY = SLOT_START + L_IN - L_FMT - 1 - WIN_CLOSE;  // release to raw start
+  localparam integer FIRST_RELEASE = FIRST_RAW - RAW_DELAY;
   localparam integer GHOST_DEPTH =
-      (FIRST_REC - FIRST_RAW + EVENT_PERIOD - 1) / EVENT_PERIOD + OUT_DEPTH;
+      (FIRST_REC - FIRST_RELEASE + EVENT_PERIOD - 1) / EVENT_PERIOD + OUT_DEPTH;
   localparam integer GHOST_W = 10;
   localparam integer PENDING_W = 4;
 
@@ -751,7 +754,7 @@ module event_once_prop #(
       input integer first);
     ghost_pending = '0;
     for (int k = 0; k < GHOST_DEPTH; k++) begin
-      if (seen[k] && int'(ages[k*GHOST_W+:GHOST_W]) <= first - FIRST_RAW) begin
+      if (seen[k] && int'(ages[k*GHOST_W+:GHOST_W]) <= first - FIRST_RELEASE) begin
         ghost_pending = ghost_pending + 1'b1;
       end
     end
@@ -767,24 +770,24 @@ module event_once_prop #(
   endfunction
 
   if (FREE_TIMER) begin : g_ghost
-    logic [GHOST_DEPTH-1:0] starts_reg;
+    logic [GHOST_DEPTH-1:0] releases_reg;
     logic [GHOST_DEPTH*GHOST_W-1:0] ages_reg;
     logic [TAG_W-1:0] newest_tag;
 
-    assign newest_tag = u_dut.u_link_rx_contract.out_tag_reg;
+    assign newest_tag = u_dut.u_link_rx_contract.u_timer.tag_reg - 1'b1;
 
     always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
-        starts_reg <= '0;
+        releases_reg <= '0;
         ages_reg <= '0;
       end else begin
         for (int k = 0; k < GHOST_DEPTH; k++) begin
-          if (u_dut.u_link_rx_contract.m_raw_start) begin
+          if (u_dut.u_link_rx_contract.u_timer.window_end && u_dut.u_link_rx_contract.u_timer.hit) begin
             if (k == 0) begin
-              starts_reg[k] <= 1'b1;
+              releases_reg[k] <= 1'b1;
               ages_reg[k*GHOST_W+:GHOST_W] <= GHOST_W'(1);
             end else begin
-              starts_reg[k] <= starts_reg[k-1];
+              releases_reg[k] <= releases_reg[k-1];
               ages_reg[k*GHOST_W+:GHOST_W] <= ages_reg[(k-1)*GHOST_W+:GHOST_W] == '1 ?
                   '1 : ages_reg[(k-1)*GHOST_W+:GHOST_W] + 1'b1;
             end
@@ -797,19 +800,19 @@ module event_once_prop #(
 
     // Entry of the contract of <marker> in the history
     function automatic logic [PENDING_W:0] entry_index(input integer first, input integer entry);
-      return {1'b0, ghost_pending(starts_reg, ages_reg, first)} + (PENDING_W + 1)'(entry);
+      return {1'b0, ghost_pending(releases_reg, ages_reg, first)} + (PENDING_W + 1)'(entry);
     endfunction
 
     function automatic logic entry_seen(input integer first, input integer entry);
       logic [PENDING_W:0] at;
       at = entry_index(first, entry);
-      return at < (PENDING_W + 1)'(GHOST_DEPTH) && starts_reg[at];
+      return at < (PENDING_W + 1)'(GHOST_DEPTH) && releases_reg[at];
     endfunction
 
     function automatic logic [GHOST_W-1:0] entry_age(input integer first, input integer entry,
                                                input integer limit);
       logic [GHOST_W-1:0] raw;
-      raw = ages_reg[entry_index(first, entry)*GHOST_W+:GHOST_W] - GHOST_W'(first - FIRST_RAW);
+      raw = ages_reg[entry_index(first, entry)*GHOST_W+:GHOST_W] - GHOST_W'(first - FIRST_RELEASE);
       return raw > GHOST_W'(limit) ? GHOST_W'(limit) : raw;
     endfunction
 
@@ -817,12 +820,13 @@ module event_once_prop #(
       return newest_tag - TAG_W'(entry_index(first, entry));
     endfunction
 
-    // HEADERS ON THE RAW STARTS
-    // With tready high since reset, a header leaves only RAW_TO_HEADER cycles
-    // after a raw start, and every raw start has its header then, with its
-    // tag. The slot centre lies START_PHASE cycles before the raw start.
-    localparam integer START_PHASE = SLOT_START + L_IN - L_FMT;
-    localparam integer RAW_TO_HEADER = HEADER_DELAY - START_PHASE;
+    // HEADERS OF THE RELEASED EVENTS
+    // With tready high since reset, a header leaves only in cycle S + D_OUT of
+    // an event that the slot timer released, and every released event has
+    // its header then, with the count of events released before it as tag.
+    // The timer takes a port header one cycle later, so its window end is
+    // WIN_CLOSE + 1 cycles after the slot centre of the port.
+    localparam integer RELEASE_TO_HEADER = HEADER_DELAY - WIN_CLOSE - 1;
 
     logic header_due;
     logic [TAG_W-1:0] header_due_tag;
@@ -831,7 +835,7 @@ module event_once_prop #(
       header_due = 1'b0;
       header_due_tag = '0;
       for (int k = 0; k < GHOST_DEPTH; k++) begin
-        if (starts_reg[k] && ages_reg[k*GHOST_W+:GHOST_W] == GHOST_W'(RAW_TO_HEADER)) begin
+        if (releases_reg[k] && ages_reg[k*GHOST_W+:GHOST_W] == GHOST_W'(RELEASE_TO_HEADER)) begin
           header_due = 1'b1;
           header_due_tag = newest_tag - TAG_W'(k);
         end
@@ -848,15 +852,15 @@ module event_once_prop #(
     for (genvar k = 0; k < GHOST_DEPTH; k++) begin : g_entry
       always_comb begin
         if (dp_rst_n) begin
-          inv_ghost_age : assert (!starts_reg[k] || ages_reg[k*GHOST_W+:GHOST_W] != '0);
+          inv_ghost_age : assert (!releases_reg[k] || ages_reg[k*GHOST_W+:GHOST_W] != '0);
           if (k > 0) begin
-            inv_ghost_apart : assert (!starts_reg[k] || (starts_reg[k-1] &&
+            inv_ghost_apart : assert (!releases_reg[k] || (releases_reg[k-1] &&
                 (ages_reg[k*GHOST_W+:GHOST_W] == '1 ||
                  {1'b0, ages_reg[k*GHOST_W+:GHOST_W]} >=
                  {1'b0, ages_reg[(k-1)*GHOST_W+:GHOST_W]} + (GHOST_W + 1)'(EVENT_PERIOD))));
           end
           if (k < GHOST_DEPTH - 1) begin
-            inv_ghost_first : assert (!(starts_reg[k] && !starts_reg[k+1]) ||
+            inv_ghost_first : assert (!(releases_reg[k] && !releases_reg[k+1]) ||
                                       newest_tag == TAG_W'(k));
           end
         end
@@ -865,10 +869,22 @@ module event_once_prop #(
 
     always_comb begin
       if (dp_rst_n) begin
+        // The timer's release that the ghost follows, and its phase, which
+        // keeps the next release EVENT_PERIOD cycles away while locked
+        inv_ghost_timer : assert (
+            u_dut.u_link_rx_contract.u_timer.released_reg == releases_reg[0] &&
+            (releases_reg[0] || u_dut.u_link_rx_contract.u_timer.tag_reg == '0) &&
+            (!releases_reg[0] || GHOST_W'(u_dut.u_link_rx_contract.u_timer.since_release_reg) ==
+             (ages_reg[GHOST_W-1:0] > GHOST_W'(255) ? GHOST_W'(255) : ages_reg[GHOST_W-1:0])) &&
+            (!(releases_reg[0] && u_dut.u_link_rx_contract.u_timer.locked_reg &&
+               ages_reg[GHOST_W-1:0] < GHOST_W'(EVENT_PERIOD + 2)) ||
+             int'(u_dut.u_link_rx_contract.u_timer.phase_reg) ==
+             (WIN_CLOSE + int'(ages_reg[GHOST_W-1:0])) % EVENT_PERIOD));
         inv_ghost_raw : assert (
-            u_dut.u_link_rx_contract.out_started_reg == starts_reg[0] &&
-            (!starts_reg[0] ||
-             8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(entry_age(FIRST_RAW, 0, 255))));
+            u_dut.u_link_rx_contract.out_started_reg == entry_seen(FIRST_RAW, 0) &&
+            (!entry_seen(FIRST_RAW, 0) ||
+             (8'(u_dut.u_link_rx_contract.out_since_reg) == 8'(entry_age(FIRST_RAW, 0, 255)) &&
+              u_dut.u_link_rx_contract.out_tag_reg == entry_tag(FIRST_RAW, 0))));
         inv_ghost_rec : assert (
             u_dut.u_stub_buf_contract.rec_started_reg == entry_seen(FIRST_REC, 0) &&
             (!entry_seen(FIRST_REC, 0) || u_dut.u_stub_buf_contract.rec_tag_reg == entry_tag(FIRST_REC, 0)));
@@ -923,10 +939,10 @@ module event_once_prop #(
         if (dp_rst_n) begin
           if (age_at <= RAW_HIST) begin
             inv_ghost_raw_hist : assert (u_dut.u_link_rx_contract.start_hist_reg[age_at] ==
-                ghost_hit(starts_reg, ages_reg, age_at));
+                ghost_hit(releases_reg, ages_reg, RAW_DELAY + age_at));
           end
           inv_ghost_fs_hist : assert (u_dut.u_stub_buf_contract.start_hist_reg[age_at] ==
-              ghost_hit(starts_reg, ages_reg, FIRST_FS - FIRST_RAW + age_at));
+              ghost_hit(releases_reg, ages_reg, FIRST_FS - FIRST_RELEASE + age_at));
         end
       end
     end

@@ -1,6 +1,8 @@
 // Formal check of the mtf_link_rx event starts against the slot timer rules, unlock and relock included.
 
-module link_rx_relock_prop (
+module link_rx_relock_prop #(
+    parameter bit UNIT_PROOF = 1'b1  // 0: the properties are assumed, as in a contract
+) (
     clk,
     rst_n,
     s_axis_tdata,
@@ -134,12 +136,27 @@ module link_rx_relock_prop (
   end
 
   // PROPERTIES
-  always_comb begin
-    if (init_reg) reset_first : assume (!rst_n);
-    if (rst_n && !init_reg) begin
-      raw_start_on_timer : assert (m_raw_start ==
-          (released_reg && since_release_reg == SINCE_W'(RAW_DELAY)));
-      raw_tag_on_timer : assert (!m_raw_start || m_raw_tag == tag_reg - 1'b1);
+  logic start_on_timer;
+  logic tag_on_timer;
+
+  assign start_on_timer = m_raw_start == (released_reg && since_release_reg == SINCE_W'(RAW_DELAY));
+  assign tag_on_timer = !m_raw_start || m_raw_tag == tag_reg - 1'b1;
+
+  if (UNIT_PROOF) begin : g_unit
+    always_comb begin
+      if (init_reg) reset_first : assume (!rst_n);
+      if (rst_n && !init_reg) begin
+        raw_start_on_timer : assert (start_on_timer);
+        raw_tag_on_timer : assert (tag_on_timer);
+      end
+    end
+  end else begin : g_top
+    always_comb begin
+      if (init_reg) reset_first : assert (!rst_n);
+      if (rst_n && !init_reg) begin
+        raw_start_on_timer : assume (start_on_timer);
+        raw_tag_on_timer : assume (tag_on_timer);
+      end
     end
   end
 
