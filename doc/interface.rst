@@ -214,6 +214,9 @@ never moves the output timing.
   always completes. After an unlock, a header can lock the timer only from
   cycle ``S + 37`` of the last released event on, so that slot starts stay at
   least 36 cycles apart. An earlier header is late.
+- A header is taken with the values of ``CTRL.EN`` and ``CTRL.RELOCK`` in the
+  cycle after it arrives, so a header in the last cycle before ``CTRL``
+  changes is treated under the new value.
 
 Lanes may be skewed against each other by up to 8 cycles in any order, as long
 as the first header after locking belongs to the earliest lane or lies within

@@ -2204,7 +2204,23 @@ cone is then exact to the bit, which took the Kalman proof from 137,000 to
      - smtbmc yices, prove, k-induction depth 3
      - Pass. Every guarantee it assumes of ``mtf_link_rx`` and ``mtf_out`` is
        decided by their own contracts
-     - 1.7 min, 3.3 min with the vertex path (0.9 min of CPU, load near 27)
+     - 1.7 min, 3.3 min with the vertex path (0.9 min of CPU, load near 27).
+       1.0 min alone at a load near 12 with the timer guarantee of
+       ``mtf_link_rx`` assumed as well
+   * - ``event_once_relock``
+     - ``event_once`` with ``CTRL.EN``, ``CTRL.RELOCK`` and every lane beat
+       free from power-up on, so the slot timer may unlock, miss windows,
+       drop late headers and relock between resets (see `Composition with
+       a free slot timer`_). The 12 properties of ``event_once`` that do not
+       name the slot grid and every input assumption of every contract.
+       Two more on the events that the slot timer releases: with ``tready``
+       high since reset a header leaves only in cycle ``S + D_OUT`` of a
+       released event (``header_on_release``), and every released event has
+       its header then, with the count of events released before it as tag
+       (``release_header_on_time``).
+     - smtbmc bitwuzla, prove, k-induction depth 1
+     - PASS
+     - 1.1 min alone at a load near 12 (1.2 min of CPU)
    * - ``link_rx_relock``
      - ``mtf_link_rx`` with the cut of ``contract_mtf_link_rx``, any lane
        input and any ``CTRL.EN`` and ``CTRL.RELOCK``, reset free after the
@@ -2401,10 +2417,17 @@ input marker of the unit. Age 1 is the cycle after it.
        close at age ``L_FMT + T_CLOSE - 1`` with the start's tag. On the
        grid the raw start of slot ``k`` comes ``SLOT_START + L_IN - L_FMT``
        cycles after its centre with tag ``k``, and the close carries the
-       lane 0 header IDs of the slot.
+       lane 0 header IDs of the slot. For any lane input and ``CTRL``, raw
+       starts follow the slot timer of the specification, unlock and relock
+       included: one start that long after the centre of every window the
+       timer releases, with the count of events released before it as tag,
+       and none otherwise.
      - Task ``stream``: abc pdr after ``scorr`` and ``dc2``, prove. Task
        ``grid`` and the close IDs alone in ``contract_mtf_link_rx_ids``:
-       smtbmc yices, prove, k-induction depth 2
+       smtbmc yices, prove, k-induction depth 2. The timer guarantee in
+       ``contract_mtf_link_rx_timer``: smtbmc yices, prove, k-induction
+       depth 2 with the invariants of ``link_rx_relock``, tasks ``start``
+       and ``tag``
    * - ``mtf_stub_fmt``
      - Raw starts and stubs as ``mtf_link_rx`` guarantees them.
      - The start and its tag at age ``L_FMT`` (``S_F``), starts at least
@@ -2554,10 +2577,15 @@ record one cycle early (``vtx_on_time``) and every mask bit set
      - Run time of ``make formal/<proof>``
    * - ``contract_mtf_link_rx``
      - PASS (both tasks)
-     - 3.0 min (``stream`` 3.0 min, ``grid`` 12 s)
+     - 3.0 min (``stream`` 3.0 min, ``grid`` 12 s). With the timer
+       guarantee in the contract: 1.2 min at a load near 12 (``stream`` 1.2
+       min, ``grid`` 2 s)
    * - ``contract_mtf_link_rx_ids``
      - PASS
-     - 6 s
+     - 6 s, 2 s with the timer guarantee in the contract
+   * - ``contract_mtf_link_rx_timer``
+     - PASS (both tasks)
+     - 2 s
    * - ``contract_mtf_stub_fmt``
      - PASS
      - 0.2 to 1.3 min (``sby`` run directly)
@@ -2751,6 +2779,112 @@ black box of ``mtf_out`` has a free ``tvalid`` in reset cycles, which
 could open or close a frame at the receiver. The contract's guarantee that
 ``tvalid`` is low in reset, proven in the ``frame`` task, rules this out.
 
+Composition with a free slot timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper of ``event_once`` keeps the slot timer of ``mtf_link_rx``
+locked between resets with two groups of assumptions:
+
+- ``CTRL.EN`` is set and ``CTRL.RELOCK`` clear from cycle 8 after power-up
+  or after a reset of both inputs on, so no unlock request reaches the
+  timer.
+- Lane headers come only inside the windows of the wrapper's grid, at most
+  one per lane and window, and lane 0 sends one in every window. No window
+  is empty, so the timer never unlocks after four empty windows, no header
+  is late, and every slot releases exactly one event.
+
+These are the conditions under which the grid guarantees of the
+``mtf_link_rx`` contract apply. The units after ``mtf_link_rx`` need none
+of them. Their contracts assume input markers at least ``EVENT_PERIOD``
+cycles apart with tags counted up from 0 after reset, and take every other
+time from their own input marker. The ``mtf_link_rx`` guarantees that feed
+them are those of the ``stream`` task (raw starts at least
+``EVENT_PERIOD`` apart, tags in order and held, raw stubs only in the stub
+window, the close at a fixed age with the start's tag), which hold for any
+lane input and any ``CTRL``. A fixed period is used only by the properties
+that name the slot grid (``header_on_grid`` and the four properties of the
+tracked event) and by the ``inv_grid_`` and ``inv_tracked_`` invariants,
+which give the history of every contract as a function of one periodic
+grid.
+
+``event_once_relock`` reads the same wrapper with the parameter
+``FREE_TIMER`` set. ``CTRL.EN``, ``CTRL.RELOCK`` and every lane beat are
+then free from power-up on. The contract of ``mtf_link_rx`` now carries the
+slot timer of ``link_rx_relock`` as a guarantee (see `Slot timer with
+unlock`_), so the composition knows which events the timer releases and
+when. The wrapper keeps the ages of the last 10 released events since the
+last reset, 10 bits wide and saturating, and the ``inv_ghost_`` invariants
+take the place of the grid invariants:
+
+- The ages follow the timer's release (``released_reg``,
+  ``since_release_reg``). While the timer stays locked its phase is the
+  window end plus the age of the newest event, so releases are at least
+  ``EVENT_PERIOD`` cycles apart. Entry ``k`` carries the timer's last tag
+  less ``k``, and the oldest event since the reset carries tag 0.
+- An event reaches each contract at a fixed age (4 cycles for the raw
+  start, 46 for the record of ``mtf_stub_buf``, 270 for the vertex marker).
+  Each history entry of a contract is the event of the same rank among
+  those old enough to have reached it, with the age less that offset,
+  saturating as the contract's own age does, and the event's tag.
+- The start histories of the ``mtf_link_rx`` and ``mtf_stub_buf`` contracts
+  are set exactly at the ages of the released events.
+
+The count of ``mtf_rz_filter`` comes from the last candidate set of
+``mtf_stub_collect`` or the one before, whichever belongs to the same
+event, and the job count of ``mtf_kf`` is bounded by its age only up to age
+``N_CAND``, where the product cannot wrap. Ten entries cover the eight
+records of ``mtf_out`` behind the two events that may not have reached it.
+
+Twelve of the 17 properties of ``event_once`` hold unchanged:
+``header_in_order``, ``header_closes_frame``, ``header_track_cap``,
+``track_in_frame``, ``trailer_in_frame``, ``trailer_tag_matches``,
+``trailer_count``, ``abort_first``, ``abort_after_reset``,
+``trailer_last``, ``frame_no_gap`` and ``trailer_on_time``. Every input
+assumption of every contract holds as well. ``header_on_grid`` gives way to
+``header_on_release`` and ``release_header_on_time``, which name cycle
+``S + D_OUT`` of every released event instead of the slots of one grid.
+The timer takes a port header one cycle later, so ``S + D_OUT`` lies
+``SLOT_START + D_OUT - WIN_CLOSE - 1 = 274`` cycles after the window end of
+the timer. The four properties of the tracked event are left out, because
+they need the close IDs, which ``mtf_link_rx`` guarantees only on the grid.
+
+The free form runs at depth 1, so it also ties both reset synchronizers to
+the last two values of their inputs (``inv_sync_hist``,
+``inv_sync_stages``) and keeps a flag, set while ``presetn`` is low and
+cleared when the datapath runs, under which both open-frame flags are clear
+(``inv_frame_cut``). The locked form gets these from its depth of 3. With
+bitwuzla the induction closes in about a minute. An earlier form, which
+followed the raw starts before the timer guarantee was added, also closed
+with bitwuzla (44 s). With yices it had not closed after 14 minutes at
+depth 1, nor after 15 at depth 3 without the reset invariants, and both
+runs were stopped.
+
+The locked form also assumes the timer guarantee of ``mtf_link_rx`` now.
+Its invariants and properties did not change, and it passed again in
+about a minute.
+
+The units are black boxes here, and the contracts are bound to the nets of
+``mtf_top``. The only RTL in the proof is therefore the reset logic and
+nets of ``mtf_top`` and ``mtf_regs``, and a fault in the timer of
+``mtf_link_rx`` is caught by ``contract_mtf_link_rx_timer`` and
+``link_rx_relock``, not here. For the same reason a unit port connected to
+the wrong net of ``mtf_top`` would not be seen by either form of
+``event_once``. This follows from the binding and was not tried with a
+run. A deliberate test
+bug in a copy of ``mtf_top.v`` under ``build/`` that clears
+``frame_rst_n`` on either reset makes ``event_once_relock`` end undecided
+on ``inv_frame`` and ``inv_frame_open`` within 18 s. The copy is not part
+of ``make formal``.
+
+To check that the assumptions of the free form leave an unlock and relock
+reachable, a cover of the same model (a script under ``build/``, not part of
+``make formal``) asked for two released events whose distance is not a
+multiple of ``EVENT_PERIOD``. smtbmc bitwuzla reached it at step 61 in 14.5
+minutes: the first event is released, ``CTRL.RELOCK`` is written outside a
+window, a lane 1 header relocks the timer 38 cycles after the release, and
+the second event is released 46 cycles after the first. The locked form
+excludes such a trace.
+
 Vertex path in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2869,10 +3003,11 @@ Headers that are not taken as input events:
   reached ``S + 37``,
 - every beat while the datapath is in reset (``s_axis_tready`` low).
 
-Two details were settled against the RTL, because the specification does
+Two details were settled against the RTL, because the specification did
 not give them to the cycle. The wrapper takes a port header one cycle
 later, with the ``CTRL`` bits of that cycle, as the lane input register
-does. A header that comes with ``CTRL.EN`` clear inside a window is
+does. This is now a rule of the interface specification (Event slots),
+because ``event_once_relock`` names the events of this timer. A header that comes with ``CTRL.EN`` clear inside a window is
 ignored, because the lanes drop every beat while ``CTRL.EN`` is 0. A first
 form of the wrapper let such a header join, and a ``bmc`` run failed at
 step 50.
@@ -2950,6 +3085,16 @@ trace from reset:
      - Both properties fail at step 131 (10 minutes)
 
 These copies are not part of ``make formal``.
+
+``link_rx_relock_prop`` takes ``UNIT_PROOF`` as the contracts do. The
+contract of ``mtf_link_rx`` instantiates it with its own ``UNIT_PROOF``,
+so the two properties are a guarantee of the contract, which
+``event_once_relock`` assumes. ``contract_mtf_link_rx_timer`` proves them
+on the contract's instance with the tasks, depth and invariants of
+``link_rx_relock``. A copy of ``mtf_link_rx.v`` under ``build/`` that
+unlocks after 3 empty windows makes both of its tasks end undecided on
+``inv_locked`` within 2 s. That copy is not part of ``make formal``
+either.
 
 Vote of the 12-lane unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3448,20 +3593,16 @@ Known failures and limits
   two ID pairs. In simulation ``mtf_link_rx_vote_chk`` is bound in every
   case and checks the vote of every window at 12 lanes, unlock and relock
   included.
-- ``event_once`` relocks the slot timer only after a reset. Between resets
-  it keeps the timer locked (no ``CTRL.RELOCK``, ``CTRL.EN`` constant, a
-  lane 0 header in every window, no late header). After power-up and after
-  a reset of both inputs the lanes are idle until cycle 8, so no lane
-  header is taken in the first 4 cycles with ``s_axis_tready`` high.
-  ``link_rx_relock`` proves the raw starts and their tags under unlock and
-  relock on the unit, but it is not part of the ``mtf_link_rx`` contract
-  and the composition does not use it. Three pieces are missing. The close
-  IDs are proven only on the grid (with lane 0 missing, lane 1 wins the
-  vote in the small configuration). The ``inv_grid_`` and ``inv_tracked_``
-  invariants of ``event_once`` are functions of one periodic grid, so after
-  a relock, or a window without an event, they would have to follow the
-  raw start history instead. ``header_on_grid`` would then have to name the
-  due cycles of every released event instead of the slots of one grid.
+- ``event_once`` keeps the slot timer locked between resets.
+  ``event_once_relock`` leaves ``CTRL`` and the lanes free and proves 14
+  properties under unlock and relock, but not the four of the tracked
+  event, which compare the header IDs with the lane 0 header. The close IDs
+  of ``mtf_link_rx`` are proven only on the grid (with lane 0 missing, lane
+  1 wins the vote in the small configuration), and the ``inv_tracked_``
+  invariants would have to follow the release history as well. The one
+  cover run on ``event_once_relock`` reaches a relock at step 61 (see
+  `Composition with a free slot timer`_). A header after a relock needs
+  some 330 cycles from reset and was not covered.
 - No cover or planted check reaches the abort trailer in a formal run. It
   needs a header on the port before the reset, some 230 cycles after the
   first record. The ``reset_mid_frame`` and ``reset_dp`` cases reach it in

@@ -394,16 +394,23 @@ the port budget of the layout tree.
   formal/link_rx_vote_` proofs, depth 50). With headers on all 12 lanes the
   first close of the single proof before the split stayed undecided after
   11 minutes, and that case has not been tried on the split proofs.
-- Between resets `event_once` keeps the slot timer locked. The starts of
-  `mtf_link_rx` under unlock and relock are proven on the unit alone
-  (`make formal/link_rx_relock`), whose timer takes from the RTL that a
-  header meets the `CTRL` value of the following cycle, which the
-  specification does not state, and they are not yet part of the
-  composition. That proof ran past its 20-minute limit in a loaded CI run
-  with `abc pdr`, and is now a k-induction with invariants on the unit's
-  timer that takes seconds. No formal run reaches an abort trailer, which
-  needs about 460 cycles from reset, and simulation sends one
-  (`reset_mid_frame`, `reset_dp`, `reset_apb_mid_frame`).
+- Between resets `event_once` keeps the slot timer locked.
+  `event_once_relock` leaves `CTRL.EN`, `CTRL.RELOCK` and the lanes free.
+  It assumes the slot timer of `link_rx_relock` as a guarantee of the
+  `mtf_link_rx` contract, which `make formal/contract_mtf_link_rx_timer`
+  proves on the unit, and proves every contract assumption, the 12
+  properties of `event_once` that do not name the slot grid, and the header
+  of every released event at `S + D_OUT` with its tag. The four properties
+  of the tracked event, which follow one event from its lane 0 header and
+  check its header IDs against it, are not proven under unlock and relock,
+  because the close IDs of `mtf_link_rx` are proven only on the grid. The timer of these proofs
+  takes from the RTL that a header meets the `CTRL` value of the following
+  cycle, which the specification does not state. The relock proof ran past
+  its 20-minute limit in a loaded CI run with `abc pdr`, and is now a
+  k-induction with invariants on the unit's timer that takes seconds. No
+  formal run reaches an abort trailer, which needs about 460 cycles from
+  reset, and simulation sends one (`reset_mid_frame`, `reset_dp`,
+  `reset_apb_mid_frame`).
 - The header's `DROPPED` count saturates at 255, so after 256 or more
   events dropped in a row the next header's tag is not the last one plus
   one plus `DROPPED`, and the order properties make an exception at 255.
