@@ -866,7 +866,7 @@ mutants/eqy/%:
 	@mkdir -p build/mutants; log=build/mutants/$*.eqy.log; \
 	if ! $(PYTHON) dv/mutants/run.py --plant-only --copies build/mutants/eqy $* > $$log 2>&1; then \
 	  echo "FAIL mutants/eqy/$* (mutant not planted, see $$log)"; exit 1; fi; \
-	if (ulimit -v $(MUTANT_EQY_MEMORY); timeout $(FORMAL_TIMEOUT) eqy -j $(MUTANT_JOBS) -f \
+	if (ulimit -v $(MUTANT_EQY_MEMORY); timeout $(or $(MUTANT_TIMEOUT.$*),$(FORMAL_TIMEOUT)) eqy -j $(MUTANT_JOBS) -f \
 	  -d build/mutants/eqy/$*/eqy dv/mutants/$*.eqy) >> $$log 2>&1 \
 	  && grep -q 'Successfully proved designs equivalent' $$log; then \
 	  echo "PASS mutants/eqy/$*"; \
@@ -884,6 +884,9 @@ mutants/eqy/%:
 # the 20-minute limit beside the rest of CI with 20 of them done, so that
 # target gets 40.
 MUTANT_TIMEOUT.M03 := 2400
+# M39 took 8 minutes alone, and its pend_job_reg partition was still open
+# after 17 beside the rest of CI, so it gets 40 as well.
+MUTANT_TIMEOUT.M39 := 2400
 
 mutants/sby/%:
 	@mkdir -p build/mutants; log=build/mutants/$*.sby.log; rc=0; : > $$log; \
