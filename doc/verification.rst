@@ -4406,14 +4406,11 @@ number of known failures and ``N passed, N failed``, and fails when a check
 failed or none passed.
 
 The aim is 30 minutes on the 8-core machine and well inside 120 minutes on
-two cores. The last run from a clean clone, with eight jobs beside one
-layout of two cores at a lower priority (``nice`` 5), took 2,015 s and
-printed ``224 passed, 1 failed`` with no known failures. The failure was
-the coverage exclusion of ``mtf_regs.v``, whose lines had moved by one. It
-was corrected afterwards, and ``make coverage COV_RERUN=0`` on the data of
-that run then passed. The run is over the aim, because the vertex and wide
-checks added two top-level bench builds, twelve unit benches and five
-proofs.
+two cores. The last run from a clean clone, on ``d078089`` with eight jobs
+beside four layouts and a synthesis run at the lowest priority (``nice``
+19), took 2,584 s and printed ``247 passed, 1 failed`` with no known
+failures. The failure was the equivalence proof of M39, stopped at its
+limit with one partition open. The run is over the aim.
 
 .. list-table::
    :header-rows: 1
@@ -4423,29 +4420,29 @@ proofs.
      - Time
      - Result
    * - ``test``
-     - 2,008 s
+     - 2,574 s
      - every check passed
    * - ``coverage``
-     - 2 s
-     - lines, branches and 55 of 55 cover points passed, the exclusion
-       check failed as above
+     - 4 s
+     - 2,967 of 2,969 lines, 772 of 780 branches and 57 of 57 cover points
    * - ``formal``
-     - 1,535 s
-     - all 20 proofs passed
+     - 1,862 s
+     - all 30 proofs of that commit passed
    * - ``mutants``
-     - 1,199 s
-     - every row and proof passed
+     - 1,763 s
+     - every row and proof passed except ``mutants/eqy/M39``
    * - ``lint``
-     - 222 s
+     - 178 s
      - every check passed
    * - ``elab``
-     - 943 s
+     - 968 s
      - every check passed
 
 The proofs are held to ``FORMAL_TIMEOUT`` (1,200 s) of wall time, except
-``mutants/sby/M03``, whose 21 tasks got 40 minutes after they ran past
-1,200 s beside the rest of ``.ci/run`` (the last task, the outputs, was
-then in its induction step). An
+``mutants/sby/M03`` and ``mutants/eqy/M39``, which got 40 minutes after
+they ran past 1,200 s beside the rest of ``.ci/run`` (the last task of M03,
+the outputs, was then in its induction step, and M39 had its
+``pend_job_reg`` partition open). An
 earlier run of this schedule, with the layouts at the same priority as CI
 and other proofs and builds beside it (a load of about 25 on 8 cores),
 passed every other check but failed ``out_frames`` and ``contract_mtf_out``

@@ -82,14 +82,15 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `a67a725`, printed `234 passed, 1
-failed` in 38 minutes (2,286 s, beside two synthesis runs), with
-`formal/link_rx_vote_mismatch_low` as its known failure, against the aim of
-half an hour (`doc/verification.rst`, Continuous integration). The failure
-was `mutants/sby/M03` at its 20-minute limit, with 20 of its 21 tasks
-passed and the last in its induction step. Its limit is now 40 minutes, and
-`make mutants/sby/M03` then passed alone in 7 minutes; `.ci/run` has not
-been run again since. The
+issues. The last run, on a clean clone of `d078089` beside four layouts
+and a synthesis run at a lower priority, printed `247 passed, 1 failed` in
+43 minutes (2,584 s), with no known failures, against the aim of half an
+hour (`doc/verification.rst`, Continuous integration). The failure was
+`mutants/eqy/M39` at its 20-minute limit, with one partition open. That
+proof now has 40 minutes, as `mutants/sby/M03` has. The proofs
+`event_once_relock` and `contract_mtf_link_rx_timer` and the changed
+`event_once` and `contract_mtf_link_rx` came after that run and passed
+in runs of their own (`make formal/<proof>`). The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
 `make vertex`, `make formal-once/track_sel_fields` and its `_fault` twin,
@@ -346,9 +347,11 @@ the port budget of `syn/constraint.sdc`.
   array and refused it. Its equivalence with the array form is proven at
   the small size only (`make formal-once/track_sel_fields`, outside CI).
   At full size the change rests on the unit bench and the vertex cases.
-- The last `.ci/run` took 38 minutes beside two synthesis runs, over the
-  aim of half an hour. Its targets ran side by side: `test` 2,277 s,
-  `formal` 1,723 s, `mutants` 1,520 s and `elab` 757 s.
+- The last `.ci/run` took 43 minutes beside four layouts and a synthesis
+  run at a lower priority, over the aim of half an hour. Its targets ran
+  side by side: `test` 2,574 s, `formal` 1,862 s, `mutants` 1,763 s, `elab`
+  968 s and `lint` 178 s. It failed on `mutants/eqy/M39` at its 20-minute
+  limit, which is now 40 minutes, and `.ci/run` has not been run again.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
   `mtf_kf_engine`. The rerun of the wide Hough array (`make synth WIDE=1
