@@ -87,7 +87,8 @@ and a synthesis run at a lower priority, printed `247 passed, 1 failed` in
 43 minutes (2,584 s), with no known failures, against the aim of half an
 hour (`doc/verification.rst`, Continuous integration). The failure was
 `mutants/eqy/M39` at its 20-minute limit, with one partition open. That
-proof now has 40 minutes, as `mutants/sby/M03` has. The proofs
+proof now has 40 minutes, as `mutants/sby/M03` has, and then passed in a
+run of its own (`make mutants/eqy/M39`). The proofs
 `event_once_relock` and `contract_mtf_link_rx_timer` and the changed
 `event_once` and `contract_mtf_link_rx` came after that run and passed
 in runs of their own (`make formal/<proof>`). The
