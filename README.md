@@ -312,10 +312,12 @@ the port budget of `syn/constraint.sdc`.
     It was stopped there. A lower utilization with the pieces' routing
     capacity has not been run to its end.
 - The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
-  not been run to its end. On the loaded machine its parts took two hours
-  for four of the eleven (`mtf_ht_array` alone two hours), and it was
-  stopped to give the layouts the cores. The small join with the vertex
-  path passed and is the timing table.
+  not been run to its end. On `eee442f` the timing models of the ten other
+  units and of the engine were built at full size, and the `mtf_kf` join
+  of its glue with eight engine models passed (worst setup at an engine
+  pin +3.73 ns, hold +0.21 ns fast and +0.49 ns slow), but its own model
+  and the join of the top had not been written when this tree was. The
+  small join with the vertex path passed and is the timing table.
 - The full-size synthesis counts of the larger units probably hold many
   buffers that ABC adds for the wire-load model the library selects by
   area (`doc/implementation.rst`, Layout). This has not been measured.
@@ -333,8 +335,7 @@ the port budget of `syn/constraint.sdc`.
   are unchanged and took 1.1 and 0.9 minutes with yices, and `cover` now runs on
   yices in 0.6 minutes instead of 5.4 on bitwuzla. The one-step proofs each
   carry the whole vote and remain the slowest. None of these proofs is in
-  `KNOWN_FAIL` any more, and they have not yet been run in a full
-  `.ci/run`.
+  `KNOWN_FAIL` any more, and all of them passed in the last `.ci/run`.
 - The proofs of the vertex path cover its event markers, record timing and
   order (`formal/contract_mtf_z0_hist`, `formal/event_once`) and the
   trailer at `S + D_VTX` with `tready` high (`formal/contract_mtf_out`).
