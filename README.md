@@ -296,15 +296,17 @@ the port budget of `syn/constraint.sdc`.
     after the router's antenna repair of 33 nets, stayed at 4 to 27
     violations for 58 iterations. On `eee442f`, with a 60 % antenna margin
     after global routing, it again reached 0, the router again repaired 33
-    nets, and the route after the repair was at 48 violations when this
-    tree was written (`make pnr/mtf_stub_fmt`). A placement density of 0.40
+    nets, and the route after the repair was at 45 violations after ten
+    passes when this tree was written (`make pnr/mtf_stub_fmt`). A placement density of 0.40
     instead of 0.60 was worse (4,063 violations after three passes) and
     was stopped. Best figure: 4 violations.
   - The wide `mtf_ht` stayed at 4,818 violations after four passes on
     `eee442f` (`make pnr/mtf_ht WIDE=1`), nearly all Metal2 spacing faults
     and shorts. With the lower Metal2 and Metal3 capacity of the pieces
     (`syn/fastroute.tcl`) its first pass ended at 7,379 instead of 11,241,
-    but that run had not finished when this tree was written.
+    and it was at 1 violation after eight passes when this tree was
+    written. That setting is not part of this tree. Best figure: 1
+    violation.
   - `mtf_z0_hist`, synthesized with the library's default wire-load model
     (55,701 cells instead of 109,240, `doc/implementation.rst`, Layout),
     passed global routing with no overflow on `701ed86` and ended its first
