@@ -197,20 +197,22 @@ that of the table above unless noted.
 
 The top glue is timed with every unit as its timing model (ideal clock,
 setup at the slow corner and hold at both). The models and what they leave
-out are described in `doc/implementation.rst` (Timing between units). The
-table is the small-size run with the vertex path and the port budget of
-the layouts, on `eee442f` (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`),
-which passed with all eleven units. The full-size join (`make synth
-SYNTH_TOP=mtf_top`) has not been run to its end (Known issues).
+out are described in `doc/implementation.rst` (Timing between units). Both
+runs used the vertex path and the port budget of the layouts, on
+`eee442f`, whose RTL is that of this tree, and both passed with all eleven
+units. The full-size run is `make synth SYNTH_TOP=mtf_top` (`mtf_kf` from
+its glue and eight engine models) and the small one `make synth
+SYNTH_TOP=mtf_top SYNTH_SIZE=small`. The paths are those of the full-size
+run.
 
-| Check | Worst slack | Path |
-|---|---|---|
-| Setup, slow corner | +3.97 ns | `u_rz_filter/m_job_tag[2]` to `u_kf/s_job_tag[2]` |
-| Hold between units, fast corner | +0.73 ns | `u_link_rx/m_raw_valid[0]` to `u_stub_fmt/s_raw_valid[0]` |
-| Hold between units, slow corner | +0.65 ns | same path |
-| Hold from a top input, fast / slow corner | +0.22 / +0.26 ns | `s_axis_tdata[0]` to `u_link_rx/s_axis_tdata[0]` |
-| Setup into `mtf_ht`, `cfg_r_nom` | +5.63 ns | `u_regs/cfg_r_nom[17]` |
-| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +0.97 ns fast, +1.08 ns slow | `u_regs/geo_wdata[0]` |
+| Check | Full size | Small size | Path |
+|---|---|---|---|
+| Setup between units, slow corner | +3.47 ns | +3.97 ns | `u_rz_filter/m_job_tag[2]` to `u_kf/s_job_tag[2]` |
+| Hold between units, fast corner | +0.70 ns | +0.73 ns | `u_link_rx/m_raw_stub[219]` to `u_stub_fmt/s_raw_stub[219]` (small: `m_raw_valid[0]`) |
+| Hold between units, slow corner | +0.61 ns | +0.65 ns | same path |
+| Hold from a top input, fast / slow corner | +0.22 / +0.26 ns | +0.22 / +0.26 ns | `s_axis_tdata[0]` to `u_link_rx/s_axis_tdata[0]` |
+| Setup into `mtf_ht`, `cfg_r_nom` | +4.72 ns | +5.63 ns | `u_regs/cfg_r_nom[65]` (small: `[17]`) |
+| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +1.00 ns fast, +1.16 ns slow | +0.97 ns fast, +1.08 ns slow | `u_regs/geo_wdata[0]` |
 
 ## Layout
 
@@ -313,13 +315,6 @@ the port budget of `syn/constraint.sdc`.
     detailed-routing pass at 58,504 violations (`make pnr/mtf_z0_hist`).
     It was stopped there. A lower utilization with the pieces' routing
     capacity has not been run to its end.
-- The full-size join of unit models (`make synth SYNTH_TOP=mtf_top`) has
-  not been run to its end. On `eee442f` the timing models of the ten other
-  units and of the engine were built at full size, and the `mtf_kf` join
-  of its glue with eight engine models passed (worst setup at an engine
-  pin +3.73 ns, hold +0.21 ns fast and +0.49 ns slow), but its own model
-  and the join of the top had not been written when this tree was. The
-  small join with the vertex path passed and is the timing table.
 - The full-size synthesis counts of the larger units probably hold many
   buffers that ABC adds for the wire-load model the library selects by
   area (`doc/implementation.rst`, Layout). This has not been measured.
