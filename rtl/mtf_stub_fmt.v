@@ -159,14 +159,17 @@ module mtf_stub_fmt (
 
   // BEND WINDOW LIMITS
   // Derived once per layer so that the window edges cost one add per stub.
-  reg [BEND_LIMIT_W-1:0] bend_lo_reg[0:N_LAYER-1];
+  // The lower limit is signed because a window wider than the centre takes
+  // it below column zero, in the small sizes in particular.
+  reg signed [BEND_LIMIT_W:0] bend_lo_reg[0:N_LAYER-1];
   reg [BEND_LIMIT_W-1:0] bend_hi_reg[0:N_LAYER-1];
 
   always @(posedge clk) begin : p_bend_limits
     integer layer;
 
     for (layer = 0; layer < N_LAYER; layer = layer + 1) begin
-      bend_lo_reg[layer] <= BEND_CENTRE - {2'b00, cfg_bend_win[layer*BEND_WIN_W+:BEND_WIN_W]};
+      bend_lo_reg[layer] <= $signed({1'b0, BEND_CENTRE}) -
+          $signed({3'b000, cfg_bend_win[layer*BEND_WIN_W+:BEND_WIN_W]});
       bend_hi_reg[layer] <= BEND_CENTRE + {2'b00, cfg_bend_win[layer*BEND_WIN_W+:BEND_WIN_W]};
     end
   end
@@ -298,7 +301,8 @@ module mtf_stub_fmt (
       unused_product_bits = unused_product_bits ^ (^{d_phi_prod_reg[lane][GEO_DPHI_FRAC-2:0],
           d_inc_prod_reg[lane][INC_PROD_W-1:INC_FRAC+INC_W], d_inc_prod_reg[lane][INC_FRAC-2:0]});
       lo_sum = {{2{d_bend_prod_reg[lane][BEND_PROD_W-1]}}, d_bend_prod_reg[lane]} +
-          $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_lo_reg[lane/LANES_PER_LAYER]});
+          {{(BEND_SUM_W - BEND_LIMIT_W - 1) {bend_lo_reg[lane/LANES_PER_LAYER][BEND_LIMIT_W]}},
+          bend_lo_reg[lane/LANES_PER_LAYER]};
       hi_sum = {{2{d_bend_prod_reg[lane][BEND_PROD_W-1]}}, d_bend_prod_reg[lane]} +
           $signed({{(BEND_SUM_W - BEND_LIMIT_W) {1'b0}}, bend_hi_reg[lane/LANES_PER_LAYER]});
 
