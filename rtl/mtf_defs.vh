@@ -126,6 +126,7 @@ localparam integer GEO_BSCALE_LSB = 50;    // word 1 [27:18], signed, 1/64 col
 localparam integer GEO_BSCALE_W = 10;
 localparam integer GEO_OVL_LSB = 60;       // word 1 [29:28]
 localparam integer GEO_VALID_BIT = 63;     // word 1 [31]
+localparam integer GEO_RSVD_BIT = 62;      // word 1 [30], reserved
 localparam integer GEO_R_LSB = 64;         // word 2 [15:0]
 localparam integer GEO_ZREF_LSB = 80;      // word 2 [31:16], signed
 localparam integer BEND_WIN_W = 10;        // 1/64 column

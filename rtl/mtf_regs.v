@@ -80,6 +80,7 @@ module mtf_regs (
   localparam [MS_LAYER_BITS-1:0] MS_LAYER_LIMIT = N_LAYER[MS_LAYER_BITS-1:0];
   localparam [MS_COL_BITS:0] MS_COL_LIMIT = N_COL[MS_COL_BITS:0];
   localparam [GEO_ADDR_W:0] GEO_LIMIT = N_GEO[GEO_ADDR_W:0];
+  localparam [31:0] GEO_STAGE1_RSVD = 32'd1 << (GEO_RSVD_BIT - 32);
   localparam [5:0] EVENT_CNT_LIMIT = N_EVENT_CNT[5:0];
   localparam [5:0] LANE_CNT_LIMIT = N_LANE[5:0];
   localparam [CNT_INDEX_W-1:0] LANE_CNT_BASE = N_EVENT_CNT[CNT_INDEX_W-1:0];
@@ -604,7 +605,7 @@ module mtf_regs (
       ms_reg[ms_index*MS_ENTRY_W+:MS_ENTRY_W] <= wdata[MS_ENTRY_W-1:0];
     end
     if (write_done && in_geo && geo_word != 2'd2) begin
-      geo_stage_reg[geo_word[0]] <= wdata;
+      geo_stage_reg[geo_word[0]] <= wdata & ~(geo_word[0] ? GEO_STAGE1_RSVD : 32'd0);
     end
   end
 
