@@ -164,7 +164,7 @@ before placement. The method and the worst paths are in
 | Unit | Cells | Flip-flops | Area (um^2) | SRAM macros | Worst reg-to-reg slack | Measured by |
 |---|---|---|---|---|---|---|
 | `mtf_link_rx` | 45,326 | 12,485 | 1,165,712 | 0 | +7.67 ns | `make synth SYNTH_TOP=mtf_link_rx` |
-| `mtf_stub_fmt` | 88,210 | 4,454 | 1,084,614 and 1,615,652 of macros | 32 (1P 64x64) | +5.34 ns | `make synth SYNTH_TOP=mtf_stub_fmt` |
+| `mtf_stub_fmt` | 88,393 | 4,454 | 1,085,358 and 1,615,652 of macros | 32 (1P 64x64) | +5.43 ns | `make synth SYNTH_TOP=mtf_stub_fmt SYNTH_CORES=1` |
 | `mtf_stub_buf` | 5,890 | 996 | 109,537 and 3,451,233 of macros | 60 (2P 256x16) | +8.98 ns | `make synth SYNTH_TOP=mtf_stub_buf` |
 | `mtf_ht` (array and readout joined) | 510,220 | 79,509 | 8,231,434 | 0 | +5.33 ns | `make synth SYNTH_TOP=mtf_ht` |
 | `mtf_stub_collect` | 465,335 | 76,686 | 7,532,971 | 0 | +7.90 ns | `make synth SYNTH_TOP=mtf_stub_collect` |
@@ -172,23 +172,25 @@ before placement. The method and the worst paths are in
 | `mtf_kf` (glue and eight engines) | 1,818,629 | 197,885 | 28,652,306 | 0 | +3.71 ns | `make synth SYNTH_TOP=mtf_kf SYNTH_LIST=rtl/mtf_kf.f SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` |
 | `mtf_track_sel` | 175,974 | 31,983 | 3,238,940 | 0 | +5.79 ns | `make synth SYNTH_TOP=mtf_track_sel` |
 | `mtf_out` | 11,609 | 3,666 | 326,450 | 0 | +9.29 ns | `make synth SYNTH_TOP=mtf_out` |
-| `mtf_regs` | 38,544 | 8,337 | 797,017 | 0 | +9.14 ns | `make synth SYNTH_TOP=mtf_regs` |
+| `mtf_regs` | 38,155 | 8,337 | 802,199 | 0 | +8.75 ns | `make synth SYNTH_TOP=mtf_regs SYNTH_CORES=1` |
 | `mtf_z0_hist` | 64,404 | 7,486 | 972,428 | 0 | +8.33 ns | `make synth SYNTH_TOP=mtf_z0_hist SYNTH_LIST=rtl/mtf_z0_hist.f` |
-| `mtf_top`, sum of the eleven units | 3,602,016 | 453,280 | 57,171,948 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
+| `mtf_top`, sum of the eleven units | 3,601,810 | 453,280 | 57,177,874 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
 
-The rows of `mtf_out`, `mtf_track_sel` and `mtf_regs` are from `eee442f`,
-with the vertex path, whose RTL is that of this tree.
+The rows of `mtf_stub_fmt` and `mtf_regs` are from `b51c503`, and those of
+`mtf_out` and `mtf_track_sel` from `eee442f`, with the vertex path. The RTL
+of these four units is that of this tree.
 
 The wide build changes the units below. The stub format and stub
-collection rows were synthesized at full size with `WIDE=1`, and the engine
-row is the part run of the wide `mtf_kf`, which gave the same figures as an
-earlier run with the define passed on the command line. The readout row is
+collection rows were synthesized at full size with `WIDE=1`, the stub
+format row on `b51c503`. The engine row is the part run of the wide
+`mtf_kf`, which gave the same figures as an earlier run with the define
+passed on the command line. The readout row is
 such an earlier run, made before `WIDE=1` existed. The default column is
 that of the table above unless noted.
 
 | Unit, full size | Default build | Wide build | Measured by |
 |---|---|---|---|
-| `mtf_stub_fmt` | 88,210 cells, 4,454 flops, 1,084,614 um^2 and 1,615,652 of macros, +5.34 ns | 90,112 cells, 4,556 flops, 1,107,053 um^2 and 1,615,652 of macros, +5.10 ns | `make synth WIDE=1 SYNTH_TOP=mtf_stub_fmt SYNTH_CORES=1` |
+| `mtf_stub_fmt` | 88,393 cells, 4,454 flops, 1,085,358 um^2 and 1,615,652 of macros, +5.43 ns | 91,269 cells, 4,556 flops, 1,120,584 um^2 and 1,615,652 of macros, +5.34 ns | `make synth WIDE=1 SYNTH_TOP=mtf_stub_fmt SYNTH_CORES=1` |
 | `mtf_stub_collect` | 465,335 cells, 76,686 flops, 7,532,971 um^2, +7.90 ns | 466,921 cells, 76,734 flops, 7,552,006 um^2, +7.71 ns | `make synth WIDE=1 SYNTH_TOP=mtf_stub_collect SYNTH_CORES=1` |
 | `mtf_ht_readout` | 123,675 cells, 12,431 flops, 1,799,028 um^2, +5.33 ns (in the full-size join of unit models, `make synth SYNTH_TOP=mtf_top`) | 197,082 cells, 15,527 flops, 2,694,433 um^2, +5.04 ns | `make synth SYNTH_TOP=mtf_ht_readout SYNTH_LIST=rtl/mtf_ht.f SYNTH_BUILD=build/synth_wide VERILOG_DEFINES='-DMTF_IHP_MACRO -DMTF_WIDE'` |
 | `mtf_kf_engine` | 217,086 cells, 23,582 flops, 3,404,335 um^2, +3.71 ns | 222,335 cells, 23,762 flops, 3,448,420 um^2, +3.92 ns | `make synth WIDE=1 SYNTH_TOP=mtf_kf SYNTH_CORES=1 SYNTH_JOBS=1 SYNTH_SHELLS=mtf_kf_engine 'SYNTH_SHELL_KEEP=g_engine[0].u_engine'` (its part `build/synth_wide/mtf_kf_engine`) |
