@@ -208,7 +208,8 @@ never moves the output timing.
   first cycle of its stub window, is ``T + 36k + 9``. A window in which no
   header arrives releases no event, and nothing is sent for that slot.
 - After 4 consecutive slots with no header in their windows, the timer
-  unlocks again, and the next header relocks it.
+  unlocks at the end of the fourth empty window, and the next header relocks
+  it.
 - ``CTRL.RELOCK`` or a cleared ``CTRL.EN`` unlocks the timer at once, or at
   the end of the open window after its release, and an event once released
   always completes. After an unlock, a header can lock the timer only from
@@ -246,7 +247,8 @@ applies in this order:
      - Event ID or bunch ID differs from the reference
    * - 5
      - ``OVERLONG``
-     - More than 32 stub beats before the trailer
+     - More than 32 stub beats (4 in the small configuration) before the
+       trailer
    * - 6
      - ``TRUNCATED``
      - The trailer has not been accepted by the end of cycle ``S + 34``
@@ -288,12 +290,12 @@ Each accepted stub is looked up in the geometry table by its module ID. A stub
 whose entry is invalid (``VALID`` clear), or whose bank is not owned by the
 lane that carried it, is dropped and counted in the header's ``N_STUB_DROP``
 field, in ``STUB_DROP_CNT`` and in ``STATUS.STUB_DROP``. Dropped stubs take no
-slot in the stub buffer. The stubs of a lane that fails a check at its trailer
-are looked up and their drops counted like any others, and those of a missing
-or mismatched lane are not. A lane's stubs are looked up in arrival order, at
-most one per cycle and none before cycle ``S``, and only the first 32 stubs of
-a frame that are looked up by cycle ``S + 35`` count. The conversion to global
-coordinates is given in the architecture notes.
+slot in the stub buffer. The stubs of every lane except a missing or
+mismatched one are looked up and their drops counted, whatever its status
+code. A lane's stubs are looked up in arrival order, at most one per cycle and
+none before cycle ``S``, and only the first 32 stubs of a frame that are
+looked up by cycle ``S + 35`` count. The conversion to global coordinates is
+given in the architecture notes.
 
 Output stream
 -------------
@@ -309,9 +311,9 @@ leaves by ``S + D_OUT + 24``. The trailer is presented in the later of the
 cycle after the last track and cycle ``S + D_VTX``, with ``D_VTX = 304``,
 because it carries the event's vertex (see `Vertex`_). A frame whose header
 left late presents its trailer in the cycle after its last track or, with no
-track, after its header, if that is later than ``S + D_VTX``. A header that leaves
-after its due cycle, behind a stalled frame, may be followed by one idle
-cycle before its first track.
+track, after its header, if that is later than ``S + D_VTX``. A header that
+follows a frame stalled by ``tready`` may be followed by up to two idle cycles
+before its first track, whether it leaves on time or late.
 
 .. list-table:: Header beat, ``tuser = 1``
    :header-rows: 1
@@ -355,7 +357,8 @@ cycle before its first track.
      - Event sequence number, modulo 16, counted from reset
    * - ``[98:91]``
      - ``DROPPED``
-     - Events dropped whole since the previous header, saturating at 255.
+     - Events dropped whole between the previous frame's event and this one,
+       in release order, saturating at 255.
        In the first header after a datapath reset it counts only the events
        dropped after the reset.
    * - ``[107:99]``
@@ -366,7 +369,8 @@ cycle before its first track.
      - Stubs dropped by the geometry lookup, saturating at 255
    * - ``[123:116]``
      - ``N_OVERLAP``
-     - Stored stubs marked as overlap stubs, saturating at 255
+     - Stored stubs marked as overlap stubs, empty lanes counted as zero,
+       saturating at 255
    * - ``[127:124]``
      - Zero
      -
@@ -508,7 +512,8 @@ when ``N_CUT`` is not zero. The due frame's header follows that trailer, and
 its tracks follow until the next event becomes due.
 
 The output holds the record of an event from cycle ``S + 46``, when its stub
-counts are final, until its trailer is presented, and it holds at most 16.
+counts are final, until the cycle before its trailer is presented, and it
+holds at most 16.
 An event that reaches its ``S + 46`` while 16 are held is dropped whole: it
 sends no beat, and it is counted in the ``DROPPED`` field of the next frame's
 header, in ``EVT_DROP_CNT`` and in ``STATUS.EVT_DROP``. A dropped event still
@@ -616,8 +621,10 @@ writes.
      - ``SLOT_STATUS``
      - RO
      - 0
-     - ``[0] LOCKED``, ``[7:4]`` tag of the last event whose lane status is
-       final. Both follow the lane logic with a delay of at most 4 cycles.
+     - ``[0] LOCKED``, ``[7:4] TAG``: tag of the last event whose lane status
+       is final. Both follow the lane logic with a delay of at most 4 cycles.
+       ``TAG`` keeps its value through ``rst_n`` until the next event's lane
+       status is final.
    * - ``0x050``
      - ``EVENT_CNT``
      - RO
@@ -837,14 +844,14 @@ adds up to at most 1,024 over the twelve lanes.
      - ``Z_REF``
      - z of segment 0, two's complement, z LSB
 
-Writes to words 0 and 1 go to staging registers. A write to word 2 commits
-``{word 2, staged word 1, staged word 0}`` to the entry, so software writes the
-three words in order. A read of any word reads the entry from the table. The
-commit and the read each wait for a cycle in which the entry's bank has no
-lookup; ``pready`` stays low until then. Such a cycle comes at least once every
-36 cycles while the lane that owns the bank sends no stub after its trailer
-deadline, so a table access then never waits longer than 36 cycles. A lane
-that breaks its deadline can stretch the wait to 72 cycles.
+Writes to words 0 and 1 go to staging registers, which no reset clears. A write
+to word 2 commits ``{word 2, staged word 1, staged word 0}`` to the entry, so
+software writes the three words in order. A read of any word reads the entry
+from the table. The commit and the read each wait for a cycle in which the
+entry's bank has no lookup; ``pready`` stays low until then. Such a cycle comes
+at least once every 36 cycles while the lane that owns the bank sends no stub
+after its trailer deadline, so a table access then never waits longer than 36
+cycles. A lane that breaks its deadline can stretch the wait to 72 cycles.
 
 Units
 ~~~~~
@@ -873,8 +880,11 @@ Concurrent requests
 
 - A register read returns the value held in the setup phase of the transfer.
   A counter increment or a ``STATUS`` bit set at the clock edge that ends the
-  setup phase, or later, shows in the next read only. A geometry-table read
-  returns the entry as it is when the table port serves it.
+  setup phase, or later, shows in the next read only. A count or ``STATUS``
+  bit that a datapath reset with ``L0 = E`` would no longer stop is in its
+  register from edge ``E + 1`` on, and one that it would stop is not. A
+  geometry-table read returns the entry as it is when the table port serves
+  it.
 - A register write takes effect at the clock edge that completes the
   transfer, so the next transfer, even back to back, reads the new value.
 - A ``STATUS`` bit that is set by the hardware in the same cycle as a W1C write
@@ -886,9 +896,10 @@ Concurrent requests
   entry. A scattering-table write takes effect at the clock edge that
   completes it, and fit jobs that read the table before that edge take the
   old value.
-- The table port serves no request while the datapath is in reset, so a
-  table access that meets ``rst_n`` waits with ``pready`` low until the
-  datapath is out of reset and then completes as usual.
+- The geometry-table port serves no request while the datapath is in reset,
+  so a geometry access that meets ``rst_n`` waits with ``pready`` low until
+  the datapath is out of reset and then completes as usual. Scattering-table
+  accesses never wait.
 - A transfer under way when ``presetn`` falls is held with ``pready`` low and
   completes once the registers are out of reset. A read then returns the value
   after reset, and a write takes effect on the reset registers.
@@ -904,9 +915,10 @@ Resets
 timer and the output framing. Registers, counters, status and both tables keep
 their values, so a run can restart without reloading the tables.
 
-``presetn`` resets the registers, the counters and the status to the values
-above. It also holds the datapath in reset, so it has every effect of
-``rst_n`` as well. Table contents are never reset.
+``presetn`` resets ``irq``, the registers, the counters and ``STATUS``, which
+take their reset values at ``L0`` of ``presetn``. It also holds the datapath
+in reset, so it has every effect of ``rst_n`` as well. Table contents are
+never reset.
 
 A reset input that falls closes both streams at once. Let ``L0`` be the first
 rising edge of ``clk`` at which ``rst_n`` or ``presetn`` is sampled low while
@@ -991,12 +1003,12 @@ lane status codes.
 A part is anything from nothing to the full count, because these counts are
 made as the event's stubs are looked up and its candidates and fits are
 processed. An event is dropped whole when it reaches ``S + 46`` with 16
-records held (see `Back-pressure`_), where the records of events neither sent
-nor dropped count as held. It is counted only when it becomes due, like the
-``DROPPED`` field that reports it, so a reset before then loses the event and
-its count together. ``TRACK_CNT``, ``TRUNC_CNT``, ``VTX_CNT`` and
-``LATE_FRAME_CNT`` count the beats, trailers and headers transferred before
-``L0``.
+records held (see `Back-pressure`_). It is counted only when it becomes due,
+like the ``DROPPED`` field that reports it, so a reset before then loses the
+event and its count together. ``TRACK_CNT``, ``TRUNC_CNT`` and ``VTX_CNT``
+count the beats and trailers transferred before ``L0``, and
+``LATE_FRAME_CNT`` and the late frame's ``STATUS.LANE_ERR`` bit the headers
+transferred before ``L0 - 1``.
 
 ``presetn`` clears every counter and ``STATUS``, so after it the counts
 start again from the events after the reset.

@@ -1499,7 +1499,7 @@ The testbench adds these checks:
 - Every trailer must be presented in the later of ``S + D_VTX`` and the
   cycle after the frame's last track, or after its header when it has no
   track. A truncated trailer may also wait until the next event is due,
-  because the cut may fall in the idle cycle after a late header.
+  because the cut may fall in the idle cycles after a late header.
 - A truncated trailer must carry the vertex fields of the model's trailer of
   the whole frame, mask bits of the cut tracks included. The bench counts
   those bits, so ``vtx_trunc`` can require them.
