@@ -685,6 +685,11 @@ The unit benches of the wide Hough array and Kalman unit (``unit/ht_wide``,
    * - ``small_full_load`` (small wide)
      - ``small_full_load``
      - 200 events with both lanes full
+   * - ``small_bend_win_<w>`` (small wide)
+     - ``small_bend_win_<w>``
+     - The stimulus of the small case of that name, with ``w`` of 256 (the
+       centre of the small wide array, as a control), 257, 300, 512 and
+       1,023. Every event must send a track.
 
 The bench's ``qpt_edges`` check counts ``QPT`` in columns of the build's
 LSB. The script of the wide case also checks on the model's beats that there
@@ -1249,6 +1254,15 @@ vector generator on 20 runs of 20 overlapping events each.
        among the 4 sent tracks in 20 events or more, and no fit may be
        dropped (``FIT_DROP_CNT`` 0, counts exact)
      - Passes in ``make top_small/small_fit_load``
+   * - ``small_bend_win_<w>``
+     - Small configuration (``make top_small/small_bend_win_<w>``), with
+       ``w`` of 128, 129, 300, 512 and 1,023: ``BEND_WIN`` of both layers
+       set to ``w``, so from 129 on the window is wider than the centre of
+       the array (128) and must be clamped to column 0. 15 events of one
+       clean muon with q/pT stepped from the middle of the lowest column to
+       the middle of the highest. Every event must send a track, and every
+       beat must match the model
+     - Passes in ``make top_small/small_bend_win_<w>``
    * - ``lane_errors``
      - Every lane error once: CRC, event and bunch ID, missing, late, no
        trailer, overlong, ``tlast`` on the trailer inverted, stub count, lane

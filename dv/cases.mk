@@ -120,6 +120,13 @@ top/vtx_full_rate: RUN_TIMEOUT := 900
 SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
 
+# Bend windows above the centre of the array (128), and at it
+SMALL_CASES += small_bend_win_128
+SMALL_CASES += small_bend_win_129
+SMALL_CASES += small_bend_win_300
+SMALL_CASES += small_bend_win_512
+SMALL_CASES += small_bend_win_1023
+
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh dv/tests/event_counts.py
 
@@ -198,4 +205,16 @@ WIDE_BENCH.cand_cap := readout_cap_over
 WIDE_CASES += full_rate
 WIDE_CASES += fit_full_load
 WIDE_SMALL_CASES += small_full_load
+
+# Bend windows above the centre of the small wide array (256), and at it
+WIDE_SMALL_CASES += small_bend_win_256
+WIDE_SMALL_CASES += small_bend_win_257
+WIDE_SMALL_CASES += small_bend_win_300
+WIDE_SMALL_CASES += small_bend_win_512
+WIDE_SMALL_CASES += small_bend_win_1023
+
+# Every bend window case runs the same script
+BEND_WIN_STIMS := $(filter small_bend_win_%,$(SMALL_CASES)) \
+  $(addprefix wide_,$(filter small_bend_win_%,$(WIDE_SMALL_CASES)))
+$(foreach case,$(BEND_WIN_STIMS),$(eval $(CASE_DIR)/$(case)/gen.ok: dv/tests/bend_win_stim.sh))
 top_wide/full_rate top_wide/fit_full_load: RUN_TIMEOUT := 3600

@@ -819,7 +819,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name) || vertex_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -1108,6 +1108,37 @@ module tb_top;
     endcase
   endfunction
 
+  // BEND WINDOW CASES
+  // small_bend_win_<w> sets BEND_WIN of every layer to w, which may be wider
+  // than half the array.
+  localparam string BEND_WIN_PREFIX = "small_bend_win_";
+
+  function automatic bit bend_win_case(string name);
+    int prefix = BEND_WIN_PREFIX.len();
+    return name.len() > prefix && name.substr(0, prefix - 1) == BEND_WIN_PREFIX;
+  endfunction
+
+  function automatic void check_bend_win_intent(stimulus stim, ref out_frame frames[$]);
+    int window;
+    int offset;
+    int layer_window[N_LAYER];
+    int count = 0;
+    if (!bend_win_case(case_name)) return;
+    window = case_name.substr(BEND_WIN_PREFIX.len(), case_name.len() - 1).atoi();
+    layer_window = '{default: -1};
+    foreach (stim.write_addr[i]) begin
+      offset = int'(stim.write_addr[i]) - REG_LAYER;
+      if (offset >= 0 && offset < N_LAYER * LAYER_STRIDE && offset % LAYER_STRIDE == LAYER_BEND_WIN)
+        layer_window[offset / LAYER_STRIDE] = int'(stim.write_data[i]);
+    end
+    foreach (layer_window[layer]) if (layer_window[layer] != window) count++;
+    require(count == 0, $sformatf("set BEND_WIN of every layer to %0d", window));
+    count = 0;
+    foreach (frames[i]) if (frames[i].n_tracks() == 0) count++;
+    require(stim.slot.size() == 15 && frames.size() == stim.slot.size() && count == 0,
+            "send a track in each of 15 events");
+  endfunction
+
   // SATURATED TRACK FIELDS
   function automatic bit field_sat_case(string name);
     return name == "kf_sat_qpt" || name == "kf_sat_z0" || name == "kf_sat_gain_shift";
@@ -1333,6 +1364,7 @@ module tb_top;
     if (!load_phase(stim_path, exp_path, stim, frames)) return;
     exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
+    check_bend_win_intent(stim, frames);
     check_field_sat_intent(frames);
     check_vertex_intent(frames);
     stall_cycles = planned_stalls();
@@ -2222,7 +2254,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_stim_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction

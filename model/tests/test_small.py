@@ -54,3 +54,29 @@ class SmallConfigTest(unittest.TestCase):
         self.assertGreater(result["tracks"], 0)
         self.assertEqual(result["masks"], [3])
         self.assertEqual(result["selects"], [0])
+
+    def test_bend_window_wider_than_centre(self):
+        # lo = (64 N_COL / 2 + u - BEND_WIN) >>> 6 and hi = (64 N_COL / 2 + u + BEND_WIN) >>> 6,
+        # clamped to the array, with u = bend * 85
+        code = ("import json, sys; sys.path.insert(0, 'model'); "
+                "import mtf_config as regs, mtf_formats as fmt, mtf_front as front; "
+                "cfg = regs.Config(); cfg.write(0x040, 0x10); "
+                "cfg.geo[0] = fmt.GeoEntry(bscale=85, valid=1, r=7200); out = []\n"
+                "for bend, window in json.loads(sys.argv[1]):\n"
+                "    cfg.write(0x104, window)\n"
+                "    stub = front.format_stub(cfg, 0, fmt.pack_stub(0, 0, 0, bend))\n"
+                "    out.append([stub.col_lo, stub.col_hi, stub.win_valid])\n"
+                "print(json.dumps(out))")
+        cases = {
+            # centre 128: -171 and -725 floor below column 0, -592 >>> 6 is -10
+            "0": ([[0, 128], [0, 129], [-2, 129], [2, 1023], [-12, 300]],
+                  [[0, 3, True], [0, 3, True], [0, 1, True], [0, 3, True], [0, -10, False]]),
+            # centre 256: -299 >>> 6 is -5 and 301 >>> 6 is 4
+            "1": ([[0, 256], [0, 257], [3, 512], [-3, 300]],
+                  [[0, 7, True], [0, 7, True], [0, 7, True], [0, 4, True]]),
+        }
+        for wide, (stubs, expected) in cases.items():
+            env = dict(os.environ, MTF_SMALL="1", MTF_WIDE=wide)
+            result = subprocess.run([sys.executable, "-c", code, json.dumps(stubs)], cwd=ROOT, env=env,
+                                    check=True, capture_output=True, text=True).stdout
+            self.assertEqual(json.loads(result), expected, f"MTF_WIDE={wide}")
