@@ -1176,9 +1176,14 @@ vector generator on 20 runs of 20 overlapping events each.
        after it, tables kept
      - Passes
    * - ``apb_regs``
-     - Reset values, refused accesses, reserved bits, legal ranges, readback,
+     - Reset values, refused accesses, legal ranges, readback,
        ``CTRL.RELOCK`` in a gap of three empty slots, counters, ``STATUS``
-       write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``
+       write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``. Reserved bits are set
+       in a write to every read-write register, to an ``MS`` entry of each
+       view and to four geometry entries, one of which commits the staged
+       all-ones word 1 of the entry before it. The stimulus sets reserved
+       bit 30 in word 1 of every geometry entry, so the read-back at the end
+       and the events check that the bit is neither stored nor used
      - Passes
    * - ``apb_back_to_back``
      - ``apb_regs`` with APB transfers back to back, and while events flow,

@@ -1809,12 +1809,13 @@ module tb_top;
     reg_write(REG_CHI2_CUT, 32'hFFFF_FFFF);
     reg_write(REG_LAYER + 2 * LAYER_STRIDE + LAYER_BEND_WIN, 32'hFFFF_FFFF);
     reg_write(REG_BANK_OWNER1, 32'h0123_4567);
-    reg_write(REG_CTRL, 32'h6);
+    reg_write(REG_CTRL, ~(32'h1 << CTRL_EN_BIT));
     reg_write(REG_STATUS, 32'hFFFF_FFFF);
     check_readback();
     reg_expect(REG_STATUS, 32'h0);
     reg_write(REG_HT_THRESH, 5);
     reg_write(REG_MIN_LAYERS, 4);
+    reserved_bit_writes();
 
     // Traffic with a relock in a gap of empty slots, which leaves the output
     // as the model gives it
@@ -1874,6 +1875,42 @@ module tb_top;
     check_counters();
   endtask
 
+
+  // Reserved bits set in every read-write register, with each ranged field at
+  // its highest legal value, and in table words. Geometry entry N_GEO - 2
+  // commits the word 1 staged for the entry before it. The registers get
+  // their values back afterwards, and the stimulus rewrites both tables.
+  task automatic reserved_bit_writes();
+    logic [31:0] kept[int unsigned];
+    logic [31:0] data;
+    reg_info_t info;
+    int unsigned last_ms;
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access != ACCESS_RW || addr == REG_CTRL) continue;
+      kept[addr] = expected_value(addr);
+      data = '1;
+      if (info.field_mask != 0) data = ~info.field_mask | (32'(info.legal_high) & info.field_mask);
+      reg_write(addr, data);
+    end
+
+    // Tables
+    last_ms = REG_MS + MS_LAYER_BYTES * (N_LAYER - 1) + 8 * (N_COL - 1);
+    reg_write(last_ms, 32'hFFFF_FFFF);
+    reg_write(last_ms + 4, 32'hFFFF_FFFF);
+    for (int word = 0; word < GEO_WORDS; word++) reg_write(REG_GEO + 4 * word, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO / 2), 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 4, 32'h4000_0000);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 8, 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO - 3), 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 4, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 8, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 2), 32'h1234_5678);
+    reg_write(REG_GEO + 16 * (N_GEO - 2) + 8, 32'h9ABC_DEF0);
+    check_readback();
+
+    foreach (kept[addr]) reg_write(addr, kept[addr]);
+  endtask
 
   // BACK-TO-BACK MIX
   // Reads and rewrites of every region in random order while events flow,
