@@ -819,7 +819,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name) || vertex_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -1108,6 +1108,37 @@ module tb_top;
     endcase
   endfunction
 
+  // BEND WINDOW CASES
+  // small_bend_win_<w> sets BEND_WIN of every layer to w, which may be wider
+  // than half the array.
+  localparam string BEND_WIN_PREFIX = "small_bend_win_";
+
+  function automatic bit bend_win_case(string name);
+    int prefix = BEND_WIN_PREFIX.len();
+    return name.len() > prefix && name.substr(0, prefix - 1) == BEND_WIN_PREFIX;
+  endfunction
+
+  function automatic void check_bend_win_intent(stimulus stim, ref out_frame frames[$]);
+    int window;
+    int offset;
+    int layer_window[N_LAYER];
+    int count = 0;
+    if (!bend_win_case(case_name)) return;
+    window = case_name.substr(BEND_WIN_PREFIX.len(), case_name.len() - 1).atoi();
+    layer_window = '{default: -1};
+    foreach (stim.write_addr[i]) begin
+      offset = int'(stim.write_addr[i]) - REG_LAYER;
+      if (offset >= 0 && offset < N_LAYER * LAYER_STRIDE && offset % LAYER_STRIDE == LAYER_BEND_WIN)
+        layer_window[offset / LAYER_STRIDE] = int'(stim.write_data[i]);
+    end
+    foreach (layer_window[layer]) if (layer_window[layer] != window) count++;
+    require(count == 0, $sformatf("set BEND_WIN of every layer to %0d", window));
+    count = 0;
+    foreach (frames[i]) if (frames[i].n_tracks() == 0) count++;
+    require(stim.slot.size() == 15 && frames.size() == stim.slot.size() && count == 0,
+            "send a track in each of 15 events");
+  endfunction
+
   // SATURATED TRACK FIELDS
   function automatic bit field_sat_case(string name);
     return name == "kf_sat_qpt" || name == "kf_sat_z0" || name == "kf_sat_gain_shift";
@@ -1333,6 +1364,7 @@ module tb_top;
     if (!load_phase(stim_path, exp_path, stim, frames)) return;
     exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
+    check_bend_win_intent(stim, frames);
     check_field_sat_intent(frames);
     check_vertex_intent(frames);
     stall_cycles = planned_stalls();
@@ -1777,12 +1809,13 @@ module tb_top;
     reg_write(REG_CHI2_CUT, 32'hFFFF_FFFF);
     reg_write(REG_LAYER + 2 * LAYER_STRIDE + LAYER_BEND_WIN, 32'hFFFF_FFFF);
     reg_write(REG_BANK_OWNER1, 32'h0123_4567);
-    reg_write(REG_CTRL, 32'h6);
+    reg_write(REG_CTRL, ~(32'h1 << CTRL_EN_BIT));
     reg_write(REG_STATUS, 32'hFFFF_FFFF);
     check_readback();
     reg_expect(REG_STATUS, 32'h0);
     reg_write(REG_HT_THRESH, 5);
     reg_write(REG_MIN_LAYERS, 4);
+    reserved_bit_writes();
 
     // Traffic with a relock in a gap of empty slots, which leaves the output
     // as the model gives it
@@ -1842,6 +1875,42 @@ module tb_top;
     check_counters();
   endtask
 
+
+  // Reserved bits set in every read-write register, with each ranged field at
+  // its highest legal value, and in table words. Geometry entry N_GEO - 2
+  // commits the word 1 staged for the entry before it. The registers get
+  // their values back afterwards, and the stimulus rewrites both tables.
+  task automatic reserved_bit_writes();
+    logic [31:0] kept[int unsigned];
+    logic [31:0] data;
+    reg_info_t info;
+    int unsigned last_ms;
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access != ACCESS_RW || addr == REG_CTRL) continue;
+      kept[addr] = expected_value(addr);
+      data = '1;
+      if (info.field_mask != 0) data = ~info.field_mask | (32'(info.legal_high) & info.field_mask);
+      reg_write(addr, data);
+    end
+
+    // Tables
+    last_ms = REG_MS + MS_LAYER_BYTES * (N_LAYER - 1) + 8 * (N_COL - 1);
+    reg_write(last_ms, 32'hFFFF_FFFF);
+    reg_write(last_ms + 4, 32'hFFFF_FFFF);
+    for (int word = 0; word < GEO_WORDS; word++) reg_write(REG_GEO + 4 * word, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO / 2), 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 4, 32'h4000_0000);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 8, 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO - 3), 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 4, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 8, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 2), 32'h1234_5678);
+    reg_write(REG_GEO + 16 * (N_GEO - 2) + 8, 32'h9ABC_DEF0);
+    check_readback();
+
+    foreach (kept[addr]) reg_write(addr, kept[addr]);
+  endtask
 
   // BACK-TO-BACK MIX
   // Reads and rewrites of every region in random order while events flow,
@@ -2222,7 +2291,7 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock"
     };
-    if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_stim_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
