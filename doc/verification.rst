@@ -3001,11 +3001,12 @@ Slot timer with unlock
 ``formal/link_rx_relock_prop.sv`` keeps its own slot timer, written from
 the rules of the specification, and is bound into ``mtf_link_rx``. A header
 locks the timer while it is unlocked, provided ``CTRL.EN`` is set and the
-last released event is past cycle ``S + 37``. The lock cycle is the centre
-of the first window. Every window in which a header joins releases one
-event at its end with the next tag. The timer unlocks on ``CTRL.RELOCK`` or
-a cleared ``CTRL.EN`` at once outside a window and at the window end inside
-one, and after 4 windows in a row without a header.
+last released event is past cycle ``S + 37``. A header taken with
+``CTRL.RELOCK`` outside a window finds the timer unlocked. The lock cycle is
+the centre of the first window. Every window in which a header joins
+releases one event at its end with the next tag. The timer unlocks on
+``CTRL.RELOCK`` or a cleared ``CTRL.EN`` at once outside a window and at the
+window end inside one, and after 4 windows in a row without a header.
 
 Headers that are not taken as input events:
 

@@ -61,7 +61,8 @@ module link_rx_relock_prop #(
   // header of a lane in one window is late. The timer unlocks on a request
   // outside a window, at the window end after a request inside it, and after
   // four empty windows. A header locks it again only from S + 37 of the last
-  // released event on.
+  // released event on. A header taken with a request outside a window finds
+  // the timer unlocked.
   logic locked_reg;
   logic [PHASE_W-1:0] phase_reg;
   logic [TAG_W-1:0] tag_reg;  // tag of the next event
@@ -83,7 +84,7 @@ module link_rx_relock_prop #(
   assign in_window = locked_reg &&
       (phase_reg >= PHASE_W'(WIN_OPEN) || phase_reg <= PHASE_W'(WIN_CLOSE));
   assign window_end = locked_reg && phase_reg == PHASE_W'(WIN_CLOSE);
-  assign lock_ready = !locked_reg && cfg_en &&
+  assign lock_ready = (!locked_reg || (cfg_relock && !in_window)) && cfg_en &&
       (!released_reg || since_release_reg >= SINCE_W'(LOCK_WAIT));
   assign joined = !cfg_en ? '0 : lock_ready ? header_reg : in_window ? header_reg & ~seen_reg : '0;
   assign hit = hit_reg || joined != '0;

@@ -111,7 +111,7 @@ module link_rx_vote_prop #(
   assign in_window = locked_reg &&
       (phase_reg >= PHASE_W'(WIN_OPEN) || phase_reg <= PHASE_W'(WIN_CLOSE));
   assign window_end = locked_reg && phase_reg == PHASE_W'(WIN_CLOSE);
-  assign lock_ready = !locked_reg && cfg_en &&
+  assign lock_ready = (!locked_reg || (cfg_relock && !in_window)) && cfg_en &&
       (!released_reg || since_release_reg >= SINCE_W'(LOCK_WAIT));
   assign joined = !cfg_en ? '0 : lock_ready ? header_reg : in_window ? header_reg & ~seen_reg : '0;
   assign hit = hit_reg || joined != '0;

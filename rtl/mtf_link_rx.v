@@ -89,10 +89,13 @@ module mtf_link_rx (
   wire any_join = |hdr_join;
 
   // A new lock waits until the last released event has left its stub window,
-  // so that slot starts stay at least one period apart.
+  // so that slot starts stay at least one period apart. A RELOCK outside a
+  // window frees the timer for the headers of its own cycle, which are taken
+  // under the new CTRL value.
   wire in_flight = pop_active_reg | release_reg;
-  wire lock_ready = ~locked_reg & cfg_en & ~in_flight;
   wire in_window = locked_reg & ((phase_reg >= WIN_OPEN_PHASE) | (phase_reg <= WIN_CLOSE_PHASE));
+  wire timer_free = ~locked_reg | (cfg_relock & ~in_window);
+  wire lock_ready = timer_free & cfg_en & ~in_flight;
   wire join_open = in_window | lock_ready;
   wire join_par = (lock_ready | (phase_reg >= WIN_OPEN_PHASE)) ? ~slot_par_reg : slot_par_reg;
   wire lock_now = lock_ready & any_join;

@@ -233,7 +233,7 @@ module mtf_link_rx_event_chk (
   assign timer_in_window = timer_locked &&
       (timer_phase >= EVENT_PERIOD - SKEW_MAX || timer_phase <= SKEW_MAX);
   assign timer_window_end = timer_locked && timer_phase == SKEW_MAX;
-  assign timer_lock_ready = !timer_locked && cfg_en &&
+  assign timer_lock_ready = (!timer_locked || (cfg_relock && !timer_in_window)) && cfg_en &&
       (!timer_released || since_release >= LOCK_WAIT);
   assign timer_joined = !cfg_en ? '0 : timer_lock_ready ? timer_header :
       timer_in_window ? timer_header & ~timer_seen : '0;

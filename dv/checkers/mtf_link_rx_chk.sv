@@ -312,7 +312,8 @@ module mtf_link_rx_vote_chk (
   assign request = cfg_relock || !cfg_en;
   assign in_window = locked && (phase >= EVENT_PERIOD - SKEW_MAX || phase <= SKEW_MAX);
   assign window_end = locked && phase == SKEW_MAX;
-  assign lock_ready = !locked && cfg_en && (!released || since_release >= LOCK_WAIT);
+  assign lock_ready = (!locked || (cfg_relock && !in_window)) && cfg_en &&
+      (!released || since_release >= LOCK_WAIT);
   assign joined = !cfg_en ? '0 : lock_ready ? header_reg : in_window ? header_reg & ~seen : '0;
   assign hit = hit_reg || joined != '0;
   assign release_now = window_end && hit;
