@@ -1480,8 +1480,7 @@ vector generator on 20 runs of 20 overlapping events each.
        ``S + 37`` of the last one. Those headers relock the timer and the
        event is sent at its ``S + D_OUT``, with ``LATE_FRAME_CNT`` 0. In
        ``relock_edge_skew`` four lanes send two cycles earlier and are late
-     - Fail in ``make top/relock_edge top/relock_edge_skew``: the headers at
-       the write's edge are late and the event is lost (Known issues)
+     - Pass in ``make top/relock_edge top/relock_edge_skew``
 
 Vertex
 ~~~~~~
