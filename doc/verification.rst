@@ -1493,6 +1493,13 @@ vector generator on 20 runs of 20 overlapping events each.
        nothing, and the next event after the fourth empty window relocks the
        timer again
      - Passes in ``make top/slot_unlock``
+   * - ``relock_edge``, ``relock_edge_skew``
+     - A write of ``CTRL.EN`` and ``CTRL.RELOCK`` completes at the edge that
+       transfers the headers of the next event, off the grid and after
+       ``S + 37`` of the last one. Those headers relock the timer and the
+       event is sent at its ``S + D_OUT``, with ``LATE_FRAME_CNT`` 0. In
+       ``relock_edge_skew`` four lanes send two cycles earlier and are late
+     - Pass in ``make top/relock_edge top/relock_edge_skew``
 
 Vertex
 ~~~~~~
@@ -3020,11 +3027,12 @@ Slot timer with unlock
 ``formal/link_rx_relock_prop.sv`` keeps its own slot timer, written from
 the rules of the specification, and is bound into ``mtf_link_rx``. A header
 locks the timer while it is unlocked, provided ``CTRL.EN`` is set and the
-last released event is past cycle ``S + 37``. The lock cycle is the centre
-of the first window. Every window in which a header joins releases one
-event at its end with the next tag. The timer unlocks on ``CTRL.RELOCK`` or
-a cleared ``CTRL.EN`` at once outside a window and at the window end inside
-one, and after 4 windows in a row without a header.
+last released event is past cycle ``S + 37``. A header taken with
+``CTRL.RELOCK`` outside a window finds the timer unlocked. The lock cycle is
+the centre of the first window. Every window in which a header joins
+releases one event at its end with the next tag. The timer unlocks on
+``CTRL.RELOCK`` or a cleared ``CTRL.EN`` at once outside a window and at the
+window end inside one, and after 4 windows in a row without a header.
 
 Headers that are not taken as input events:
 
