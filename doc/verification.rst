@@ -685,6 +685,11 @@ The unit benches of the wide Hough array and Kalman unit (``unit/ht_wide``,
    * - ``small_full_load`` (small wide)
      - ``small_full_load``
      - 200 events with both lanes full
+   * - ``small_bend_win_<w>`` (small wide)
+     - ``small_bend_win_<w>``
+     - The stimulus of the small case of that name, with ``w`` of 256 (the
+       centre of the small wide array, as a control), 257, 300, 512 and
+       1,023. Every event must send a track.
 
 The bench's ``qpt_edges`` check counts ``QPT`` in columns of the build's
 LSB. The script of the wide case also checks on the model's beats that there
@@ -1171,9 +1176,14 @@ vector generator on 20 runs of 20 overlapping events each.
        after it, tables kept
      - Passes
    * - ``apb_regs``
-     - Reset values, refused accesses, reserved bits, legal ranges, readback,
+     - Reset values, refused accesses, legal ranges, readback,
        ``CTRL.RELOCK`` in a gap of three empty slots, counters, ``STATUS``
-       write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``
+       write-one-to-clear, ``irq``, ``CTRL.CNT_CLR``. Reserved bits are set
+       in a write to every read-write register, to an ``MS`` entry of each
+       view and to four geometry entries, one of which commits the staged
+       all-ones word 1 of the entry before it. The stimulus sets reserved
+       bit 30 in word 1 of every geometry entry, so the read-back at the end
+       and the events check that the bit is neither stored nor used
      - Passes
    * - ``apb_back_to_back``
      - ``apb_regs`` with APB transfers back to back, and while events flow,
@@ -1249,6 +1259,15 @@ vector generator on 20 runs of 20 overlapping events each.
        among the 4 sent tracks in 20 events or more, and no fit may be
        dropped (``FIT_DROP_CNT`` 0, counts exact)
      - Passes in ``make top_small/small_fit_load``
+   * - ``small_bend_win_<w>``
+     - Small configuration (``make top_small/small_bend_win_<w>``), with
+       ``w`` of 128, 129, 300, 512 and 1,023: ``BEND_WIN`` of both layers
+       set to ``w``, so from 129 on the window is wider than the centre of
+       the array (128) and must be clamped to column 0. 15 events of one
+       clean muon with q/pT stepped from the middle of the lowest column to
+       the middle of the highest. Every event must send a track, and every
+       beat must match the model
+     - Passes in ``make top_small/small_bend_win_<w>``
    * - ``lane_errors``
      - Every lane error once: CRC, event and bunch ID, missing, late, no
        trailer, overlong, ``tlast`` on the trailer inverted, stub count, lane
@@ -1474,6 +1493,13 @@ vector generator on 20 runs of 20 overlapping events each.
        nothing, and the next event after the fourth empty window relocks the
        timer again
      - Passes in ``make top/slot_unlock``
+   * - ``relock_edge``, ``relock_edge_skew``
+     - A write of ``CTRL.EN`` and ``CTRL.RELOCK`` completes at the edge that
+       transfers the headers of the next event, off the grid and after
+       ``S + 37`` of the last one. Those headers relock the timer and the
+       event is sent at its ``S + D_OUT``, with ``LATE_FRAME_CNT`` 0. In
+       ``relock_edge_skew`` four lanes send two cycles earlier and are late
+     - Pass in ``make top/relock_edge top/relock_edge_skew``
 
 Vertex
 ~~~~~~
@@ -1499,7 +1525,7 @@ The testbench adds these checks:
 - Every trailer must be presented in the later of ``S + D_VTX`` and the
   cycle after the frame's last track, or after its header when it has no
   track. A truncated trailer may also wait until the next event is due,
-  because the cut may fall in the idle cycle after a late header.
+  because the cut may fall in the idle cycles after a late header.
 - A truncated trailer must carry the vertex fields of the model's trailer of
   the whole frame, mask bits of the cut tracks included. The bench counts
   those bits, so ``vtx_trunc`` can require them.
@@ -3001,11 +3027,12 @@ Slot timer with unlock
 ``formal/link_rx_relock_prop.sv`` keeps its own slot timer, written from
 the rules of the specification, and is bound into ``mtf_link_rx``. A header
 locks the timer while it is unlocked, provided ``CTRL.EN`` is set and the
-last released event is past cycle ``S + 37``. The lock cycle is the centre
-of the first window. Every window in which a header joins releases one
-event at its end with the next tag. The timer unlocks on ``CTRL.RELOCK`` or
-a cleared ``CTRL.EN`` at once outside a window and at the window end inside
-one, and after 4 windows in a row without a header.
+last released event is past cycle ``S + 37``. A header taken with
+``CTRL.RELOCK`` outside a window finds the timer unlocked. The lock cycle is
+the centre of the first window. Every window in which a header joins
+releases one event at its end with the next tag. The timer unlocks on
+``CTRL.RELOCK`` or a cleared ``CTRL.EN`` at once outside a window and at the
+window end inside one, and after 4 windows in a row without a header.
 
 Headers that are not taken as input events:
 

@@ -64,6 +64,8 @@ TOP_CASES += reset_dp_then_apb
 TOP_CASES += lane_second_header
 TOP_CASES += lane_reserved_bits
 TOP_CASES += slot_unlock
+TOP_CASES += relock_edge
+TOP_CASES += relock_edge_skew
 
 # SATURATED TRACK FIELDS
 TOP_CASES += kf_sat_qpt
@@ -120,6 +122,13 @@ top/vtx_full_rate: RUN_TIMEOUT := 900
 SMALL_CASES += small_full_load
 SMALL_CASES += small_fit_load
 
+# Bend windows above the centre of the array (128), and at it
+SMALL_CASES += small_bend_win_128
+SMALL_CASES += small_bend_win_129
+SMALL_CASES += small_bend_win_300
+SMALL_CASES += small_bend_win_512
+SMALL_CASES += small_bend_win_1023
+
 CASE_DIR := build/tb/cases
 CASE_INPUTS := $(wildcard model/*.py) dv/cases.mk dv/tests/reset_stim.sh dv/tests/event_counts.py
 
@@ -156,6 +165,7 @@ $(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.
 $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/vtx_reset_wait/gen.ok: dv/tests/cases/vtx_reset_fill.sh
+$(CASE_DIR)/relock_edge_skew/gen.ok: dv/tests/cases/relock_edge.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that
@@ -198,4 +208,16 @@ WIDE_BENCH.cand_cap := readout_cap_over
 WIDE_CASES += full_rate
 WIDE_CASES += fit_full_load
 WIDE_SMALL_CASES += small_full_load
+
+# Bend windows above the centre of the small wide array (256), and at it
+WIDE_SMALL_CASES += small_bend_win_256
+WIDE_SMALL_CASES += small_bend_win_257
+WIDE_SMALL_CASES += small_bend_win_300
+WIDE_SMALL_CASES += small_bend_win_512
+WIDE_SMALL_CASES += small_bend_win_1023
+
+# Every bend window case runs the same script
+BEND_WIN_STIMS := $(filter small_bend_win_%,$(SMALL_CASES)) \
+  $(addprefix wide_,$(filter small_bend_win_%,$(WIDE_SMALL_CASES)))
+$(foreach case,$(BEND_WIN_STIMS),$(eval $(CASE_DIR)/$(case)/gen.ok: dv/tests/bend_win_stim.sh))
 top_wide/full_rate top_wide/fit_full_load: RUN_TIMEOUT := 3600

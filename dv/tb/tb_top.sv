@@ -317,12 +317,19 @@ module tb_top;
       end
       default: ;
     endcase
-    if (addr == REG_CTRL) begin
-      timer.set_enable(data[CTRL_EN_BIT], apb.done_cycle);
-      if (data[CTRL_RELOCK_BIT]) timer.relock(apb.done_cycle);
-      if (data[CTRL_CNT_CLR_BIT]) counters_cleared();
-    end
+    if (addr == REG_CTRL && data[CTRL_CNT_CLR_BIT]) counters_cleared();
   endtask
+
+  // The slot timer takes a CTRL write at the edge that completes it, so the
+  // write is in place before the lane headers of that edge are drained at
+  // the falling edge after it.
+  always @(posedge clk) begin
+    if (!bench_reset && timer != null && psel && penable && pready && pwrite && !pslverr
+        && paddr == APB_ADDR_W'(REG_CTRL)) begin
+      timer.set_enable(pwdata[CTRL_EN_BIT], cycle);
+      if (pwdata[CTRL_RELOCK_BIT]) timer.relock(cycle);
+    end
+  end
 
   function automatic void counters_cleared();
     logic [31:0] must;
@@ -650,6 +657,31 @@ module tb_top;
     end
   endfunction
 
+  // RELOCK ON A HEADER EDGE
+  // The headers of slot RELOCK_EDGE_SLOT are transferred RELOCK_EDGE_OFFSET
+  // cycles into the slot, past its window, at the edge that completes a CTRL
+  // write with EN and RELOCK. In relock_edge_skew lanes 0 to
+  // RELOCK_EDGE_EARLY - 1 send theirs two cycles earlier, under the old lock.
+  localparam integer RELOCK_EDGE_SLOT = 6;
+  localparam integer RELOCK_EDGE_OFFSET = 18;
+  localparam integer RELOCK_EDGE_EARLY = 4;
+
+  function automatic void check_relock_edge();
+    longint unsigned edge_cycle;
+    int early;
+    bit relocked;
+    edge_cycle = first_slot + EVENT_PERIOD * RELOCK_EDGE_SLOT + RELOCK_EDGE_OFFSET;
+    early = case_name == "relock_edge_skew" ? RELOCK_EDGE_EARLY : 0;
+    relocked = 1'b0;
+    foreach (timer.windows[i])
+      if (timer.windows[i].k == 0 && timer.windows[i].nominal == edge_cycle) relocked = 1'b1;
+    if (!relocked) error($sformatf("bench: no header locked the timer in cycle %0d", edge_cycle));
+    for (int lane = 0; lane < N_LANE; lane++)
+      if (timer.late[lane] != (lane < early ? 1 : 0))
+        error($sformatf("bench: %0d late frames on lane %0d, expected %0d", timer.late[lane], lane,
+                        lane < early ? 1 : 0));
+  endfunction
+
   // CASE PURPOSE CHECKS
   // Each case checks that its stimulus does what the case is about, so that
   // a generator change cannot turn it into a test of nothing.
@@ -817,9 +849,11 @@ module tb_top;
         "reset_dp_then_apb",
         "lane_second_header",
         "lane_reserved_bits",
-        "slot_unlock"
+        "slot_unlock",
+        "relock_edge",
+        "relock_edge_skew"
     };
-    if (field_sat_case(name) || vertex_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -937,6 +971,9 @@ module tb_top;
       "lane_reserved_bits": require(count_tracks(frames) != 0, "give any track");
       "slot_unlock":
       require(stim.slot.size() == 8 && frames.size() == 7, "leave one of eight events late");
+      "relock_edge", "relock_edge_skew":
+      require(stim.slot.size() == RELOCK_EDGE_SLOT + 2 && frames.size() == stim.slot.size(),
+              "release every event");
       "lane_errors":
       for (int code = LSTAT_MISSING; code <= LSTAT_TRUNCATED; code++)
         require(count_status(frames, code) != 0, $sformatf("give lane status %0d", code));
@@ -1108,6 +1145,37 @@ module tb_top;
     endcase
   endfunction
 
+  // BEND WINDOW CASES
+  // small_bend_win_<w> sets BEND_WIN of every layer to w, which may be wider
+  // than half the array.
+  localparam string BEND_WIN_PREFIX = "small_bend_win_";
+
+  function automatic bit bend_win_case(string name);
+    int prefix = BEND_WIN_PREFIX.len();
+    return name.len() > prefix && name.substr(0, prefix - 1) == BEND_WIN_PREFIX;
+  endfunction
+
+  function automatic void check_bend_win_intent(stimulus stim, ref out_frame frames[$]);
+    int window;
+    int offset;
+    int layer_window[N_LAYER];
+    int count = 0;
+    if (!bend_win_case(case_name)) return;
+    window = case_name.substr(BEND_WIN_PREFIX.len(), case_name.len() - 1).atoi();
+    layer_window = '{default: -1};
+    foreach (stim.write_addr[i]) begin
+      offset = int'(stim.write_addr[i]) - REG_LAYER;
+      if (offset >= 0 && offset < N_LAYER * LAYER_STRIDE && offset % LAYER_STRIDE == LAYER_BEND_WIN)
+        layer_window[offset / LAYER_STRIDE] = int'(stim.write_data[i]);
+    end
+    foreach (layer_window[layer]) if (layer_window[layer] != window) count++;
+    require(count == 0, $sformatf("set BEND_WIN of every layer to %0d", window));
+    count = 0;
+    foreach (frames[i]) if (frames[i].n_tracks() == 0) count++;
+    require(stim.slot.size() == 15 && frames.size() == stim.slot.size() && count == 0,
+            "send a track in each of 15 events");
+  endfunction
+
   // SATURATED TRACK FIELDS
   function automatic bit field_sat_case(string name);
     return name == "kf_sat_qpt" || name == "kf_sat_z0" || name == "kf_sat_gain_shift";
@@ -1246,6 +1314,7 @@ module tb_top;
       error($sformatf("%0d late frames, expected the five second headers", late_total));
     if (case_name == "en_traffic" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
+    if (case_name == "relock_edge" || case_name == "relock_edge_skew") check_relock_edge();
     if (case_name == "fit_load_phases" && sb.frames_dropped != 0)
       error($sformatf("%0d events dropped", sb.frames_dropped));
     if (case_name == "fit_full_load_stall") begin
@@ -1294,6 +1363,9 @@ module tb_top;
                        (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
       control_write_at(first_slot + EVENT_PERIOD * 20 + 4,
                        (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+    end else if (case_name == "relock_edge" || case_name == "relock_edge_skew") begin
+      control_write_at(first_slot + EVENT_PERIOD * RELOCK_EDGE_SLOT + RELOCK_EDGE_OFFSET,
+                       (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
     end else if (case_name == "record_fifo_stall") begin
       stall_after(2, 2);
       stall_after(6, EVENT_PERIOD);
@@ -1333,6 +1405,7 @@ module tb_top;
     if (!load_phase(stim_path, exp_path, stim, frames)) return;
     exact_loaded = load_counts(counts_path);
     check_intent(stim, frames);
+    check_bend_win_intent(stim, frames);
     check_field_sat_intent(frames);
     check_vertex_intent(frames);
     stall_cycles = planned_stalls();
@@ -1777,12 +1850,13 @@ module tb_top;
     reg_write(REG_CHI2_CUT, 32'hFFFF_FFFF);
     reg_write(REG_LAYER + 2 * LAYER_STRIDE + LAYER_BEND_WIN, 32'hFFFF_FFFF);
     reg_write(REG_BANK_OWNER1, 32'h0123_4567);
-    reg_write(REG_CTRL, 32'h6);
+    reg_write(REG_CTRL, ~(32'h1 << CTRL_EN_BIT));
     reg_write(REG_STATUS, 32'hFFFF_FFFF);
     check_readback();
     reg_expect(REG_STATUS, 32'h0);
     reg_write(REG_HT_THRESH, 5);
     reg_write(REG_MIN_LAYERS, 4);
+    reserved_bit_writes();
 
     // Traffic with a relock in a gap of empty slots, which leaves the output
     // as the model gives it
@@ -1842,6 +1916,42 @@ module tb_top;
     check_counters();
   endtask
 
+
+  // Reserved bits set in every read-write register, with each ranged field at
+  // its highest legal value, and in table words. Geometry entry N_GEO - 2
+  // commits the word 1 staged for the entry before it. The registers get
+  // their values back afterwards, and the stimulus rewrites both tables.
+  task automatic reserved_bit_writes();
+    logic [31:0] kept[int unsigned];
+    logic [31:0] data;
+    reg_info_t info;
+    int unsigned last_ms;
+    for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
+      info = reg_info(addr);
+      if (info.access != ACCESS_RW || addr == REG_CTRL) continue;
+      kept[addr] = expected_value(addr);
+      data = '1;
+      if (info.field_mask != 0) data = ~info.field_mask | (32'(info.legal_high) & info.field_mask);
+      reg_write(addr, data);
+    end
+
+    // Tables
+    last_ms = REG_MS + MS_LAYER_BYTES * (N_LAYER - 1) + 8 * (N_COL - 1);
+    reg_write(last_ms, 32'hFFFF_FFFF);
+    reg_write(last_ms + 4, 32'hFFFF_FFFF);
+    for (int word = 0; word < GEO_WORDS; word++) reg_write(REG_GEO + 4 * word, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO / 2), 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 4, 32'h4000_0000);
+    reg_write(REG_GEO + 16 * (N_GEO / 2) + 8, 32'h0);
+    reg_write(REG_GEO + 16 * (N_GEO - 3), 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 4, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 3) + 8, 32'hFFFF_FFFF);
+    reg_write(REG_GEO + 16 * (N_GEO - 2), 32'h1234_5678);
+    reg_write(REG_GEO + 16 * (N_GEO - 2) + 8, 32'h9ABC_DEF0);
+    check_readback();
+
+    foreach (kept[addr]) reg_write(addr, kept[addr]);
+  endtask
 
   // BACK-TO-BACK MIX
   // Reads and rewrites of every region in random order while events flow,
@@ -2220,9 +2330,11 @@ module tb_top;
         "kf_sat_cot_edge",
         "lane_second_header",
         "lane_reserved_bits",
-        "slot_unlock"
+        "slot_unlock",
+        "relock_edge",
+        "relock_edge_skew"
     };
-    if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
+    if (field_sat_case(name) || vertex_stim_case(name) || bend_win_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
