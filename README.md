@@ -163,7 +163,7 @@ before placement. The method and the worst paths are in
 
 | Unit | Cells | Flip-flops | Area (um^2) | SRAM macros | Worst reg-to-reg slack | Measured by |
 |---|---|---|---|---|---|---|
-| `mtf_link_rx` | 45,326 | 12,485 | 1,165,712 | 0 | +7.67 ns | `make synth SYNTH_TOP=mtf_link_rx` |
+| `mtf_link_rx` | 45,238 | 12,485 | 1,164,939 | 0 | +7.58 ns | `make synth SYNTH_TOP=mtf_link_rx SYNTH_CORES=1` |
 | `mtf_stub_fmt` | 88,393 | 4,454 | 1,085,358 and 1,615,652 of macros | 32 (1P 64x64) | +5.43 ns | `make synth SYNTH_TOP=mtf_stub_fmt SYNTH_CORES=1` |
 | `mtf_stub_buf` | 5,890 | 996 | 109,537 and 3,451,233 of macros | 60 (2P 256x16) | +8.98 ns | `make synth SYNTH_TOP=mtf_stub_buf` |
 | `mtf_ht` (array and readout joined) | 510,220 | 79,509 | 8,231,434 | 0 | +5.33 ns | `make synth SYNTH_TOP=mtf_ht` |
@@ -174,11 +174,12 @@ before placement. The method and the worst paths are in
 | `mtf_out` | 11,609 | 3,666 | 326,450 | 0 | +9.29 ns | `make synth SYNTH_TOP=mtf_out` |
 | `mtf_regs` | 38,155 | 8,337 | 802,199 | 0 | +8.75 ns | `make synth SYNTH_TOP=mtf_regs SYNTH_CORES=1` |
 | `mtf_z0_hist` | 64,404 | 7,486 | 972,428 | 0 | +8.33 ns | `make synth SYNTH_TOP=mtf_z0_hist SYNTH_LIST=rtl/mtf_z0_hist.f` |
-| `mtf_top`, sum of the eleven units | 3,601,810 | 453,280 | 57,177,874 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
+| `mtf_top`, sum of the eleven units | 3,601,722 | 453,280 | 57,177,101 and 5,066,885 of macros | 92 | +3.71 ns | the runs above |
 
-The rows of `mtf_stub_fmt` and `mtf_regs` are from `b51c503`, and those of
-`mtf_out` and `mtf_track_sel` from `eee442f`, with the vertex path. The RTL
-of these four units is that of this tree.
+The row of `mtf_link_rx` is from `7ac0f27`, those of `mtf_stub_fmt` and
+`mtf_regs` from `b51c503`, and those of `mtf_out` and `mtf_track_sel` from
+`eee442f`, with the vertex path. The RTL of these five units is that of this
+tree.
 
 The wide build changes the units below. The stub format and stub
 collection rows were synthesized at full size with `WIDE=1`, the stub
