@@ -51,17 +51,6 @@ set report $::env(REPORTS_DIR)/join.rpt
 set out [open $report w]
 close $out
 
-# RESET SOURCES
-# Cut as in timing.tcl, whose models carry no arcs from the reset ports.
-set reset_ports [get_ports -quiet {rst_n presetn frame_rst_n}]
-set reset_cells [get_cells -quiet *reset_sync*]
-if {[llength $reset_ports]} {
-  set_disable_timing $reset_ports
-}
-if {[llength $reset_cells]} {
-  set_disable_timing $reset_cells
-}
-
 # GLUE REPAIR
 # The glue is repaired as timing.tcl repairs a unit, so that the model of a
 # joined unit comes from glue with its buffer trees. The parts were repaired
@@ -135,6 +124,83 @@ foreach {check delay scene} $checks {
   puts "JOIN at parts, $check $scene: worst slack $text"
   if {$slack < 0} {
     set verdict FAIL
+  }
+}
+
+# RESET PATHS
+# A reset port is a data input on the port budget. Its fall reaches the ports
+# and the units through the synchronizers' clear arcs (see constraint.sdc),
+# its rise meets recovery and removal at the synchronizer flops, and the
+# synchronized release leaves those flops for every unit. A join below the
+# top has no synchronizer, so only its ports to its parts and flops are
+# reported there.
+set reset_ports [get_ports -quiet {rst_n presetn frame_rst_n}]
+set sync_cells [get_cells -quiet *reset_sync*]
+set state_pins $part_inputs
+foreach pin [all_registers -data_pins] {
+  if {![string match *reset_sync* [get_full_name $pin]]} {
+    lappend state_pins $pin
+  }
+}
+set reset_groups [list "reset assertion to state" $reset_ports $state_pins]
+if {$::env(DESIGN_NAME) == "mtf_top"} {
+  set sync_inputs [get_pins -quiet -of_objects $sync_cells -filter "direction == input"]
+  set sync_clocks [get_pins -quiet -of_objects $sync_cells -filter "direction == input && is_clock"]
+  lappend reset_groups "reset assertion to ports" $reset_ports [all_outputs] \
+    "reset release at the synchronizers" $reset_ports $sync_inputs \
+    "reset release to state" $sync_clocks $state_pins
+}
+set reset_checks {setup max slow setup max fast hold min fast hold min slow}
+
+proc reset_worst {from to delay scene} {
+  if {![llength $from] || ![llength $to]} {
+    return {}
+  }
+  find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to -group_path_count 1 \
+    -sort_by_slack
+}
+
+foreach {group from to} $reset_groups {
+  foreach {check delay scene} $reset_checks {
+    set paths [reset_worst $from $to $delay $scene]
+    if {![llength $paths]} {
+      puts "JOIN $group, $check $scene: no paths"
+      set verdict FAIL
+      continue
+    }
+    set path [lindex $paths 0]
+    puts "JOIN $group, $check $scene: worst slack [path_text $path]"
+    if {[get_property $path slack] < 0} {
+      set verdict FAIL
+    }
+    report_checks -path_delay $delay -scenes $scene -from $from -to $to -group_path_count 1 \
+      -fields {fanout cap slew} >> $report
+  }
+}
+
+# RESET RELEASE PER PART
+# Every reset pin of a part must be reached from a synchronizer.
+if {$::env(DESIGN_NAME) == "mtf_top"} {
+  foreach name $part_names {
+    set pins [get_pins -quiet [list $name/rst_n $name/presetn $name/frame_rst_n]]
+    if {![llength $pins]} {
+      continue
+    }
+    set texts {}
+    foreach {check delay scene} $reset_checks {
+      set paths [reset_worst $sync_clocks $pins $delay $scene]
+      if {![llength $paths]} {
+        lappend texts "$check $scene no paths"
+        set verdict FAIL
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      lappend texts [format "%s %s %+.3f ns" $check $scene $slack]
+      if {$slack < 0} {
+        set verdict FAIL
+      }
+    }
+    puts "JOIN reset release to $name ([join [lmap pin $pins {get_name $pin}] {, }]): [join $texts {, }]"
   }
 }
 

@@ -3,19 +3,6 @@ load_design 1_synth.odb 1_synth.sdc
 
 set report $::env(REPORTS_DIR)/timing.rpt
 
-# RESET SOURCES
-# Before placement the reset trees are not built, so the reset sources are cut
-# from the timing graph and only data paths are timed here. The layout times
-# the buffered resets with the constraint file alone.
-set reset_ports [get_ports -quiet {rst_n presetn frame_rst_n}]
-set reset_cells [get_cells -quiet *reset_sync*]
-if {[llength $reset_ports]} {
-  set_disable_timing $reset_ports
-}
-if {[llength $reset_cells]} {
-  set_disable_timing $reset_cells
-}
-
 # ELECTRICAL REPAIR
 # The synthesized netlist has no buffer trees, so a wide fanout would read as
 # a slow logic path. Replace the synthesis buffers and repair slew,
@@ -82,7 +69,6 @@ group_path -name reg2out -to [all_outputs]
 set groups {clk in2reg reg2out in2out}
 set verdict PASS
 set out [open $report w]
-puts $out "Reset ports cut: [llength $reset_ports], reset synchronizer cells cut: [llength $reset_cells]"
 close $out
 
 foreach group $groups {
@@ -154,6 +140,40 @@ if {[llength $start_regs]} {
       [get_full_name [get_property $path endpoint]]]
     report_checks -path_delay max -scenes slow -from $start_regs -group_path_count 1 \
       -fields {fanout cap slew} >> $report
+  }
+}
+
+# RESET INPUTS
+# The electrical repair buffers each reset net down to the library's default
+# maximum fanout of 8, so a reset input is timed through its own tree like any
+# other input. Each line gives the loads left on the port's net and the delay
+# from the port to the end of the worst path.
+puts "GROUP fanout: [sta::max_fanout_violation_count] nets above the maximum fanout after repair"
+set reset_ends [list ports [all_outputs] flops [all_registers -data_pins]]
+foreach port [get_ports -quiet {rst_n presetn frame_rst_n}] {
+  set name [get_full_name $port]
+  set loads [llength [get_pins -quiet -of_objects [get_nets $name]]]
+  foreach {end pins} $reset_ends {
+    foreach {check delay scene} {setup max slow hold min fast} {
+      set paths [find_timing_paths -path_delay $delay -scenes $scene -from $port -to $pins \
+        -group_path_count 1 -sort_by_slack]
+      if {![llength $paths]} {
+        if {$end == "flops"} {
+          puts "GROUP reset $name to flops: no $check paths"
+          set verdict FAIL
+        }
+        continue
+      }
+      set path [lindex $paths 0]
+      set points [get_property $path points]
+      set delay_ns [expr {[get_property [lindex $points end] arrival] \
+        - [get_property [lindex $points 0] arrival]}]
+      puts [format "GROUP reset %s to %s: %d loads on the port net, worst %s slack %.3f ns (%s), %.3f ns from the port to %s" \
+        $name $end $loads $check [get_property $path slack] $scene $delay_ns \
+        [get_full_name [get_property $path endpoint]]]
+      report_checks -path_delay $delay -scenes $scene -from $port -to $pins -group_path_count 1 \
+        -fields {fanout cap slew} >> $report
+    }
   }
 }
 
