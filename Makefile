@@ -417,9 +417,9 @@ elab-wide-small:
 # same way. syn/join.tcl links the models in OpenROAD, repairs the glue as
 # the timing step repairs a unit, and reports the worst path between parts at
 # the slow corner for setup and at both corners for hold, the paths with
-# logic at both ends of the boundary, and the worst setup and hold paths
-# into each pin group of SYNTH_WATCH. It fails on any negative slack at a
-# part.
+# logic at both ends of the boundary, the worst setup and hold paths into
+# each pin group of SYNTH_WATCH, and the reset assertion and release paths.
+# It fails on any negative slack at a part or on a reset path.
 # SYNTH_SIZE=small builds the MTF_SMALL configuration in build/synth_small/.
 #
 # WIDE=1 builds the wide configuration instead, from rtl/mtf_top_wide.f, or

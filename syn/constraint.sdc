@@ -36,11 +36,10 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
 
 # RESETS
-# At the top the reset ports are timed as data inputs on the budget above. A
-# fall clears the synchronizers at once and reaches the gated ports and every
-# unit through their clear arcs, which OpenSTA leaves out of its search unless
-# the variable below is set. A rise is checked for recovery and removal at the
-# synchronizer flops. Inside a unit the reset is an ordinary synchronous input.
+# At the top the reset ports are timed as data inputs, because a fall clears
+# the synchronizers at once and reaches the gated ports and the units within
+# the cycle. OpenSTA leaves clear arcs out of its search by default, so they
+# are enabled here. Inside a unit the reset is an ordinary synchronous input.
 if {$::env(DESIGN_NAME) == "mtf_top"} {
   set ::sta_preset_clear_arcs_enabled 1
 }

@@ -142,27 +142,34 @@ foreach pin [all_registers -data_pins] {
     lappend state_pins $pin
   }
 }
-set reset_groups [list "reset assertion to state" $reset_ports $state_pins]
+set reset_groups [list "reset assertion to state" $reset_ports $state_pins {}]
 if {$::env(DESIGN_NAME) == "mtf_top"} {
   set sync_inputs [get_pins -quiet -of_objects $sync_cells -filter "direction == input"]
   set sync_clocks [get_pins -quiet -of_objects $sync_cells -filter "direction == input && is_clock"]
-  lappend reset_groups "reset assertion to ports" $reset_ports [all_outputs] \
-    "reset release at the synchronizers" $reset_ports $sync_inputs \
-    "reset release to state" $sync_clocks $state_pins
+  lappend reset_groups "reset assertion to ports" $reset_ports [all_outputs] {} \
+    "reset release at the synchronizers" $reset_ports $sync_inputs asynchronous \
+    "reset release to state" $sync_clocks $state_pins {} \
+    "reset release to ports" $sync_clocks [all_outputs] {}
 }
 set reset_checks {setup max slow setup max fast hold min fast hold min slow}
 
-proc reset_worst {from to delay scene} {
+# A group name limits the search to its checks, so that only recovery and
+# removal are taken at the synchronizers and not the second flop's data pin.
+proc reset_worst {from to delay scene {group {}}} {
   if {![llength $from] || ![llength $to]} {
     return {}
   }
+  set options {}
+  if {$group != ""} {
+    set options [list -path_group $group]
+  }
   find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to -group_path_count 1 \
-    -sort_by_slack
+    -sort_by_slack {*}$options
 }
 
-foreach {group from to} $reset_groups {
+foreach {group from to checks} $reset_groups {
   foreach {check delay scene} $reset_checks {
-    set paths [reset_worst $from $to $delay $scene]
+    set paths [reset_worst $from $to $delay $scene $checks]
     if {![llength $paths]} {
       puts "JOIN $group, $check $scene: no paths"
       set verdict FAIL
@@ -173,8 +180,9 @@ foreach {group from to} $reset_groups {
     if {[get_property $path slack] < 0} {
       set verdict FAIL
     }
+    set options [expr {$checks == "" ? {} : [list -path_group $checks]}]
     report_checks -path_delay $delay -scenes $scene -from $from -to $to -group_path_count 1 \
-      -fields {fanout cap slew} >> $report
+      -fields {fanout cap slew} {*}$options >> $report
   }
 }
 
