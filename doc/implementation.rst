@@ -34,8 +34,14 @@ at 0.2 ns, which is now the rule.
   ``syn/repair_cap.tcl`` raises the cap in the repairs after clock-tree
   synthesis and global routing to 100 % and runs a repair that reaches it
   again, up to four rounds.
-- At the top the reset ports only assert the synchronizers, so they are false
-  paths there. Inside a unit the reset is an ordinary synchronous input.
+- At the top the reset ports are timed as data inputs on the same budget,
+  because a fall clears the synchronizers at once and reaches the gated
+  ports (``m_axis_tvalid``, ``s_axis_tready``, ``pready``) and the flops of
+  every unit within the cycle. OpenSTA does not search through a flop's
+  clear arc by default, so ``syn/constraint.sdc`` sets
+  ``sta_preset_clear_arcs_enabled`` for ``mtf_top``. A rise is checked for
+  recovery and removal at the synchronizer flops. Inside a unit the reset
+  is an ordinary synchronous input.
 - The full-size layout of ``mtf_stub_buf`` times its ports against a
   virtual clock ``clk_io`` with a source latency of 0.8 ns
   (``MTF_IO_CLOCK_LATENCY`` in ``syn/config.mk``), and ``clk`` gets the same
@@ -50,9 +56,9 @@ Synthesis
 ---------
 
 ``make synth SYNTH_TOP=<unit>`` synthesizes one unit at full size and times
-its data pins at the slow corner before placement, without wire parasitics.
-Cells and area are counted after the timing step has replaced the synthesis
-buffers with its own repair.
+its data and reset pins at the slow corner before placement, without wire
+parasitics. Cells and area are counted after the timing step has replaced
+the synthesis buffers with its own repair.
 
 The wide build is synthesized with ``WIDE=1`` (``make synth
 SYNTH_TOP=<unit> WIDE=1``). It reads ``rtl/mtf_top_wide.f``, or
@@ -108,6 +114,15 @@ A unit's model is written after two repairs of its netlist:
   hold at its inputs. The unit's reports are taken before it, and one more
   line gives the cells it added and the worst hold slack after it.
 
+The electrical repair also builds the reset trees. ``repair_design
+-pre_placement`` buffers every net above the maximum fanout of 8 that the
+SG13G2 libraries give as their default, the reset nets included, so each
+unit's reset pins (``rst_n``, ``frame_rst_n`` of ``mtf_out``, ``presetn`` of
+``mtf_regs``) keep their setup and hold and their arcs to the gated ports in
+the model, with the delay of a buffered tree. The timing step prints, for
+each reset port, the loads left on its net and the worst setup and hold
+paths to the unit's ports and to its flops.
+
 ``mtf_kf`` and ``mtf_ht`` are joined from the models of their parts (the
 engine, and the array and readout). ``syn/join.tcl`` runs in OpenROAD, which
 links a Liberty cell only through a LEF macro, so each part model is given a
@@ -115,6 +130,22 @@ macro with its pins and no geometry. The glue is repaired as above before it
 is timed and its model written, so these two models come from repaired glue
 too. At ``mtf_top`` the glue gets the electrical repair only, because the top
 has no layout and its hold paths between units are what the join measures.
+
+The join times the reset ports of the top too (see Constraints) and
+reports them in five groups, each with setup and hold at both corners:
+
+- the assertion from ``rst_n`` and ``presetn`` through the synchronizers'
+  clear arcs and the ``dp_rst_n`` and ``frame_rst_n`` gates to the reset
+  pins of every unit,
+- the same assertion to the gated ports, through the units' arcs,
+- the release at the synchronizer flops (recovery and removal),
+- the synchronized release from those flops to the reset pins of every
+  unit, with one line for each unit,
+- the synchronized release to the gated ports.
+
+A unit's reset pin stands for its tree and every flop behind it, because
+the setup and hold of the pin in the model are those of its worst flop. A
+negative slack or a group without paths fails the run.
 
 A model leaves out:
 
@@ -176,8 +207,58 @@ single inputs.
   clock trees of two units must stay below that. No clock tree of the top
   has been built.
 - In the earlier small join no unit input had logic at both ends of its
-  worst path (3,024 part input pins). That count has not been taken from
-  the join on ``eee442f``.
+  worst path (3,024 part input pins). The small join with the reset paths
+  below found 19 of 3,413, 14 of them configuration outputs of
+  ``mtf_regs`` (such as ``cfg_ht_kr``). All 19 leave their unit 1.00 to
+  1.11 ns after the clock, just over the limit of 1.0 ns, and the worst of
+  them has +5.39 ns.
+
+The reset paths of the small join, from ``make synth SYNTH_TOP=mtf_top
+SYNTH_SIZE=small`` with the reset ports timed, are below. The release
+reaches the reset pins of all eleven units, with +9.93 ns or more for setup
+and +0.23 ns or more for hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 16 42
+
+   * - Group
+     - Setup, slow / fast
+     - Hold, fast / slow
+     - Worst path
+   * - Assertion to unit reset pins
+     - +6.26 / +7.71 ns
+     - +0.49 / +0.89 ns
+     - setup ``presetn`` to ``u_out/rst_n``, hold ``rst_n`` to
+       ``u_out/frame_rst_n``
+   * - Assertion to the gated ports
+     - +3.92 / +4.47 ns
+     - +0.36 / +0.76 ns
+     - setup ``presetn`` to ``m_axis_tvalid``, hold ``rst_n`` to
+       ``s_axis_tready[0]`` (fast) and ``presetn`` to ``pready`` (slow)
+   * - Recovery and removal at the synchronizers
+     - +8.52 / +8.66 ns
+     - +0.27 / +0.39 ns
+     - ``rst_n`` to the first flop of ``u_dp_reset_sync``
+   * - Release to unit reset pins
+     - +9.93 / +11.42 ns
+     - +0.23 / +0.55 ns
+     - setup from ``u_reg_reset_sync`` to ``u_out/rst_n``, hold from
+       ``u_dp_reset_sync`` to ``u_out/frame_rst_n``
+   * - Release to the gated ports
+     - +7.70 / +8.21 ns
+     - +0.11 / +0.43 ns
+     - setup from ``u_reg_reset_sync`` to ``m_axis_tvalid``, hold from
+       ``u_dp_reset_sync`` to ``s_axis_tready[0]`` (fast) and from
+       ``u_reg_reset_sync`` to ``pready`` (slow)
+
+- The release to ``s_axis_tready`` has the smallest hold slack of the join,
+  +0.11 ns with an ideal clock against the 0.2 ns for which an output must
+  stay stable.
+- The trees are built by the electrical repair without placement, so their
+  delays hold no wire.
+- The full-size join has not been run with the reset ports timed, so no
+  reset tree of a full-size unit has been timed.
 
 Inside ``mtf_kf`` each engine takes ``start`` from its own flop
 (``eng_start_reg``), loaded with the decoded start of the next cycle, so the

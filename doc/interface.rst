@@ -925,6 +925,11 @@ on, and the first transfer that can complete does so at ``E2``, the first edge
 at which the logic is out of reset. Before that ``s_axis_tready`` and
 ``pready`` are low.
 
+``L0`` and ``E0`` are defined only if a reset input falls and rises at the
+times of the data inputs, no earlier than 0.2 ns and no later than 3.75 ns
+after a rising edge of ``clk``. While ``clk`` is stopped it may fall at any
+time.
+
 After a datapath reset every lane discards beats until its next header, the
 slot timer is unlocked, and the event tag restarts at 0. A vertex being
 filled or waiting for its trailer is discarded with its event. No event released
