@@ -3,6 +3,13 @@ load_design 1_synth.odb 1_synth.sdc
 
 set report $::env(REPORTS_DIR)/timing.rpt
 
+# CLEAR ARCS
+# The flow rewrites the constraint file for this step and drops its Tcl
+# variables, so the clear arcs of the top's synchronizers are enabled again.
+if {$::env(DESIGN_NAME) == "mtf_top"} {
+  set ::sta_preset_clear_arcs_enabled 1
+}
+
 # ELECTRICAL REPAIR
 # The synthesized netlist has no buffer trees, so a wide fanout would read as
 # a slow logic path. Replace the synthesis buffers and repair slew,
