@@ -64,6 +64,8 @@ TOP_CASES += reset_dp_then_apb
 TOP_CASES += lane_second_header
 TOP_CASES += lane_reserved_bits
 TOP_CASES += slot_unlock
+TOP_CASES += relock_edge
+TOP_CASES += relock_edge_skew
 
 # SATURATED TRACK FIELDS
 TOP_CASES += kf_sat_qpt
@@ -156,6 +158,7 @@ $(CASE_DIR)/reset_dp_late_drop_before/gen.ok: dv/tests/cases/reset_dp_late_drop.
 $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/vtx_reset_wait/gen.ok: dv/tests/cases/vtx_reset_fill.sh
+$(CASE_DIR)/relock_edge_skew/gen.ok: dv/tests/cases/relock_edge.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

@@ -768,7 +768,7 @@ package tb_pkg;
     bit locked;
     longint unsigned lock_cycle;
     int last_window;  // latest window with a header
-    longint unsigned unlock_after;  // CTRL.RELOCK takes effect after this cycle
+    longint unsigned unlock_from;  // first header cycle that sees CTRL.RELOCK
     bit relock_pending;
     slot_window windows[$];  // windows with a header since the last reset
     int open_window[N_LANE];  // window of each lane's open frame, -1 if none
@@ -791,14 +791,15 @@ package tb_pkg;
       late = '{default: 0};
     endfunction
 
-    // CTRL.RELOCK, or CTRL.EN cleared, by a write in cycle "at": the timer
-    // unlocks at once, or at the end of a window that holds a header then.
+    // CTRL.RELOCK, or CTRL.EN cleared, by a write that completes at edge
+    // "at": a header transferred at that edge already sees it, and the timer
+    // unlocks at once, or after a window that holds a header then.
     function void relock(longint unsigned at);
       relock_pending = 1'b1;
-      unlock_after = at;
+      unlock_from = at;
       if (locked && windows.size() != 0 && at + SKEW_MAX >= windows[$].nominal
           && at <= windows[$].window_end())
-        unlock_after = windows[$].window_end();
+        unlock_from = windows[$].window_end() + 1;
     endfunction
 
     function void set_enable(bit enable, longint unsigned at);
@@ -812,7 +813,7 @@ package tb_pkg;
       slot_window window;
       open_window[lane] = -1;
       if (!enabled) return;
-      if (relock_pending && at > unlock_after) begin
+      if (relock_pending && at >= unlock_from) begin
         locked = 1'b0;
         relock_pending = 1'b0;
       end

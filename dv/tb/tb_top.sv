@@ -317,12 +317,19 @@ module tb_top;
       end
       default: ;
     endcase
-    if (addr == REG_CTRL) begin
-      timer.set_enable(data[CTRL_EN_BIT], apb.done_cycle);
-      if (data[CTRL_RELOCK_BIT]) timer.relock(apb.done_cycle);
-      if (data[CTRL_CNT_CLR_BIT]) counters_cleared();
-    end
+    if (addr == REG_CTRL && data[CTRL_CNT_CLR_BIT]) counters_cleared();
   endtask
+
+  // The slot timer takes a CTRL write at the edge that completes it, so the
+  // write is in place before the lane headers of that edge are drained at
+  // the falling edge after it.
+  always @(posedge clk) begin
+    if (!bench_reset && timer != null && psel && penable && pready && pwrite && !pslverr
+        && paddr == APB_ADDR_W'(REG_CTRL)) begin
+      timer.set_enable(pwdata[CTRL_EN_BIT], cycle);
+      if (pwdata[CTRL_RELOCK_BIT]) timer.relock(cycle);
+    end
+  end
 
   function automatic void counters_cleared();
     logic [31:0] must;
@@ -650,6 +657,31 @@ module tb_top;
     end
   endfunction
 
+  // RELOCK ON A HEADER EDGE
+  // The headers of slot RELOCK_EDGE_SLOT are transferred RELOCK_EDGE_OFFSET
+  // cycles into the slot, past its window, at the edge that completes a CTRL
+  // write with EN and RELOCK. In relock_edge_skew lanes 0 to
+  // RELOCK_EDGE_EARLY - 1 send theirs two cycles earlier, under the old lock.
+  localparam integer RELOCK_EDGE_SLOT = 6;
+  localparam integer RELOCK_EDGE_OFFSET = 18;
+  localparam integer RELOCK_EDGE_EARLY = 4;
+
+  function automatic void check_relock_edge();
+    longint unsigned edge_cycle;
+    int early;
+    bit relocked;
+    edge_cycle = first_slot + EVENT_PERIOD * RELOCK_EDGE_SLOT + RELOCK_EDGE_OFFSET;
+    early = case_name == "relock_edge_skew" ? RELOCK_EDGE_EARLY : 0;
+    relocked = 1'b0;
+    foreach (timer.windows[i])
+      if (timer.windows[i].k == 0 && timer.windows[i].nominal == edge_cycle) relocked = 1'b1;
+    if (!relocked) error($sformatf("bench: no header locked the timer in cycle %0d", edge_cycle));
+    for (int lane = 0; lane < N_LANE; lane++)
+      if (timer.late[lane] != (lane < early ? 1 : 0))
+        error($sformatf("bench: %0d late frames on lane %0d, expected %0d", timer.late[lane], lane,
+                        lane < early ? 1 : 0));
+  endfunction
+
   // CASE PURPOSE CHECKS
   // Each case checks that its stimulus does what the case is about, so that
   // a generator change cannot turn it into a test of nothing.
@@ -817,7 +849,9 @@ module tb_top;
         "reset_dp_then_apb",
         "lane_second_header",
         "lane_reserved_bits",
-        "slot_unlock"
+        "slot_unlock",
+        "relock_edge",
+        "relock_edge_skew"
     };
     if (field_sat_case(name) || vertex_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
@@ -937,6 +971,9 @@ module tb_top;
       "lane_reserved_bits": require(count_tracks(frames) != 0, "give any track");
       "slot_unlock":
       require(stim.slot.size() == 8 && frames.size() == 7, "leave one of eight events late");
+      "relock_edge", "relock_edge_skew":
+      require(stim.slot.size() == RELOCK_EDGE_SLOT + 2 && frames.size() == stim.slot.size(),
+              "release every event");
       "lane_errors":
       for (int code = LSTAT_MISSING; code <= LSTAT_TRUNCATED; code++)
         require(count_status(frames, code) != 0, $sformatf("give lane status %0d", code));
@@ -1246,6 +1283,7 @@ module tb_top;
       error($sformatf("%0d late frames, expected the five second headers", late_total));
     if (case_name == "en_traffic" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
+    if (case_name == "relock_edge" || case_name == "relock_edge_skew") check_relock_edge();
     if (case_name == "fit_load_phases" && sb.frames_dropped != 0)
       error($sformatf("%0d events dropped", sb.frames_dropped));
     if (case_name == "fit_full_load_stall") begin
@@ -1293,6 +1331,9 @@ module tb_top;
       control_write_at(first_slot + EVENT_PERIOD * 8 + 18,
                        (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
       control_write_at(first_slot + EVENT_PERIOD * 20 + 4,
+                       (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+    end else if (case_name == "relock_edge" || case_name == "relock_edge_skew") begin
+      control_write_at(first_slot + EVENT_PERIOD * RELOCK_EDGE_SLOT + RELOCK_EDGE_OFFSET,
                        (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
     end else if (case_name == "record_fifo_stall") begin
       stall_after(2, 2);
@@ -2220,7 +2261,9 @@ module tb_top;
         "kf_sat_cot_edge",
         "lane_second_header",
         "lane_reserved_bits",
-        "slot_unlock"
+        "slot_unlock",
+        "relock_edge",
+        "relock_edge_skew"
     };
     if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
