@@ -18,7 +18,7 @@ all: lint test elab
 
 # Known issues: failing checks listed in README.md. They still run and print
 # KNOWN-FAIL instead of FAIL, so they do not fail CI, and PASS once fixed.
-KNOWN_FAIL :=
+KNOWN_FAIL := top/relock_edge top/relock_edge_skew
 
 # Print the verdict of a check from the reason $$why it failed, empty when it
 # passed: $(call verdict,name,log,pattern). A failure shows the first lines

@@ -1474,6 +1474,14 @@ vector generator on 20 runs of 20 overlapping events each.
        nothing, and the next event after the fourth empty window relocks the
        timer again
      - Passes in ``make top/slot_unlock``
+   * - ``relock_edge``, ``relock_edge_skew``
+     - A write of ``CTRL.EN`` and ``CTRL.RELOCK`` completes at the edge that
+       transfers the headers of the next event, off the grid and after
+       ``S + 37`` of the last one. Those headers relock the timer and the
+       event is sent at its ``S + D_OUT``, with ``LATE_FRAME_CNT`` 0. In
+       ``relock_edge_skew`` four lanes send two cycles earlier and are late
+     - Fail in ``make top/relock_edge top/relock_edge_skew``: the headers at
+       the write's edge are late and the event is lost (Known issues)
 
 Vertex
 ~~~~~~

@@ -315,6 +315,11 @@ the port budget of `syn/constraint.sdc`.
     detailed-routing pass at 58,504 violations (`make pnr/mtf_z0_hist`).
     It was stopped there. A lower utilization with the pieces' routing
     capacity has not been run to its end.
+- `top/relock_edge` and `top/relock_edge_skew` fail and are in
+  `KNOWN_FAIL`. A header transferred at the edge that completes a write of
+  `CTRL.RELOCK` is taken under the old lock, so off the grid it is late and
+  its event is lost, and the timer relocks only on a later header. The
+  interface specification (Event slots) has it see the RELOCK.
 - The full-size synthesis counts of the larger units probably hold many
   buffers that ABC adds for the wire-load model the library selects by
   area (`doc/implementation.rst`, Layout). This has not been measured.
