@@ -1183,6 +1183,14 @@ vector generator on 20 runs of 20 overlapping events each.
    * - ``long_stall``
      - ``tready`` low for 20 slots: whole events dropped and counted
      - Passes
+   * - ``drop_run_255``, ``drop_run_256``
+     - ``tready`` low from the start of traffic in consecutive slots until
+       255 and 256 events are dropped in a row: ``DROPPED`` 255 in the next
+       header, whose tag and IDs are those of the next stored event. The
+       simulation twins of ``header_in_order`` and ``header_ids`` leave the
+       tag gap open at 255, and ``header_ids`` then skips to the first
+       released event with the header's tag and IDs
+     - Pass in ``make top/drop_run_255 top/drop_run_256``
    * - ``qpt_tie``
      - Exact ties of fitted ``|QPT|``: two combinations of one candidate, two
        candidates of one sign, and opposite signs with either sign holding

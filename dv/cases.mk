@@ -66,6 +66,8 @@ TOP_CASES += lane_reserved_bits
 TOP_CASES += slot_unlock
 TOP_CASES += relock_edge
 TOP_CASES += relock_edge_skew
+TOP_CASES += drop_run_256
+TOP_CASES += drop_run_255
 
 # SATURATED TRACK FIELDS
 TOP_CASES += kf_sat_qpt
@@ -159,6 +161,7 @@ $(CASE_DIR)/reset_apb_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/reset_both_dropped/gen.ok: dv/tests/cases/reset_dp_dropped.sh
 $(CASE_DIR)/vtx_reset_wait/gen.ok: dv/tests/cases/vtx_reset_fill.sh
 $(CASE_DIR)/relock_edge_skew/gen.ok: dv/tests/cases/relock_edge.sh
+$(CASE_DIR)/drop_run_255/gen.ok: dv/tests/cases/drop_run_256.sh
 
 # FIT ACCURACY
 # "make test CASE=fit_accuracy STIM=build/mu.hex" runs the bench on that

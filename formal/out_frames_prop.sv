@@ -239,10 +239,12 @@ module out_frames_prop #(
     end
   end
 
-  // Every released event leaves once, in tag order, unless it is counted as dropped.
+  // Every released event leaves once, in tag order, unless it is counted as
+  // dropped. A saturated DROPPED leaves the tag gap open.
   header_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !header_out || beat_header_tag == (first_header_reg ? TAG_W'(0) : header_tag_reg + 1'b1) +
+      !header_out || beat_dropped == '1 ||
+      beat_header_tag == (first_header_reg ? TAG_W'(0) : header_tag_reg + 1'b1) +
       TAG_W'(beat_dropped));
   header_closes_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !(header_out && frame_open_reg));

@@ -647,9 +647,10 @@ module mtf_formal_event_props (
     end
   end
 
+  // DROPPED saturates at 255, and a longer run of drops leaves the tag gap open
   header_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_out |-> beat_header_tag ==
+      header_out && beat_dropped != '1 |-> beat_header_tag ==
       (first_header ? TAG_W'(0) : header_tag + 1'b1) + TAG_W'(beat_dropped));
   header_closes_frame :
   assert property (@(posedge clk) disable iff (!rst_n) header_out |-> !frame_open);
@@ -672,7 +673,8 @@ module mtf_formal_event_props (
   // EVENT IDS
   // Released events queue in release order. A header first skips the events
   // it counts as dropped, then carries the tag and the reference IDs of the
-  // next one.
+  // next one. After a saturated count it skips on to the first later event
+  // with its tag and IDs.
   typedef struct {
     logic [TAG_W-1:0] tag;
     logic [EVENT_ID_W-1:0] event_id;
@@ -681,6 +683,12 @@ module mtf_formal_event_props (
 
   release_t released[$];
   logic ids_ok;
+
+  function automatic logic header_of(release_t entry);
+    return entry.tag == beat_header_tag &&
+        entry.event_id == m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] &&
+        entry.bunch_id == m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W];
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -691,14 +699,13 @@ module mtf_formal_event_props (
         for (int k = 0; k < int'(beat_dropped) && released.size() > 0; k++) begin
           void'(released.pop_front());
         end
+        if (beat_dropped == '1) begin
+          while (released.size() > 0 && !header_of(released[0])) void'(released.pop_front());
+        end
         if (released.size() == 0) begin
           ids_ok <= 1'b0;
         end else begin
-          if (released[0].tag != beat_header_tag ||
-              released[0].event_id != m_axis_tdata[OHDR_EVENT_LSB+:EVENT_ID_W] ||
-              released[0].bunch_id != m_axis_tdata[OHDR_BUNCH_LSB+:BUNCH_ID_W]) begin
-            ids_ok <= 1'b0;
-          end
+          if (!header_of(released[0])) ids_ok <= 1'b0;
           void'(released.pop_front());
         end
       end

@@ -41,6 +41,7 @@ package mtf_scoreboard_pkg;
     int tracks_received;
     int frames_truncated;
     int frames_dropped;
+    int longest_drop;  // most frames skipped before one header
     int aborts;
     int timing_checks;
     int trailer_checks;  // trailers whose presentation cycle was checked
@@ -69,6 +70,7 @@ package mtf_scoreboard_pkg;
       tracks_received = 0;
       frames_truncated = 0;
       frames_dropped = 0;
+      longest_drop = 0;
       aborts = 0;
       timing_checks = 0;
       trailer_checks = 0;
@@ -397,6 +399,7 @@ package mtf_scoreboard_pkg;
         error($sformatf("frame %0d (event 0x%0h) sent with %0d records held at S + %0d", found,
                         expected[found].event_id(), records_held(found, 1'b0),
                         L_IN + T_RECORD));
+      if (dropped > longest_drop) longest_drop = dropped;
       if (dropped != 0) begin
         frames_dropped += dropped;
         add_count(REG_EVT_DROP_CNT, dropped, dropped);

@@ -851,7 +851,9 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock",
         "relock_edge",
-        "relock_edge_skew"
+        "relock_edge_skew",
+        "drop_run_255",
+        "drop_run_256"
     };
     if (field_sat_case(name) || vertex_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
@@ -974,6 +976,10 @@ module tb_top;
       "relock_edge", "relock_edge_skew":
       require(stim.slot.size() == RELOCK_EDGE_SLOT + 2 && frames.size() == stim.slot.size(),
               "release every event");
+      "drop_run_255", "drop_run_256":
+      require(stim.slot[$] == stim.slot.size() - 1
+              && stim.slot.size() > drop_run_slots() + RECORD_DEPTH,
+              "send events in consecutive slots well past the stall");
       "lane_errors":
       for (int code = LSTAT_MISSING; code <= LSTAT_TRUNCATED; code++)
         require(count_status(frames, code) != 0, $sformatf("give lane status %0d", code));
@@ -1284,6 +1290,11 @@ module tb_top;
     if (case_name == "en_traffic" && late_total != 0)
       error($sformatf("%0d late frames around a cleared CTRL.EN", late_total));
     if (case_name == "relock_edge" || case_name == "relock_edge_skew") check_relock_edge();
+    if (case_name == "drop_run_255" && sb.longest_drop != CNT8_MAX)
+      error($sformatf("%0d events dropped in a row, expected %0d", sb.longest_drop, CNT8_MAX));
+    if (case_name == "drop_run_256" && sb.longest_drop <= CNT8_MAX)
+      error($sformatf("%0d events dropped in a row, expected more than %0d", sb.longest_drop,
+                      CNT8_MAX));
     if (case_name == "fit_load_phases" && sb.frames_dropped != 0)
       error($sformatf("%0d events dropped", sb.frames_dropped));
     if (case_name == "fit_full_load_stall") begin
@@ -1297,6 +1308,18 @@ module tb_top;
     if (sb.timing_checks != sb.frames_received)
       error($sformatf("header timing checked for %0d of %0d frames", sb.timing_checks,
                       sb.frames_received));
+  endfunction
+
+  // DROPS IN A ROW
+  // tready is low from the start of traffic, so the record FIFO fills and
+  // every further event is dropped until the first frame leaves.
+  localparam integer DROP_RUN_255_SLOTS = 272;
+  localparam integer DROP_RUN_256_SLOTS = 273;
+
+  function automatic int drop_run_slots();
+    if (case_name == "drop_run_255") return DROP_RUN_255_SLOTS;
+    if (case_name == "drop_run_256") return DROP_RUN_256_SLOTS;
+    return 0;
   endfunction
 
   // CASE ACTIVITY DURING TRAFFIC
@@ -1335,6 +1358,8 @@ module tb_top;
     end else if (case_name == "relock_edge" || case_name == "relock_edge_skew") begin
       control_write_at(first_slot + EVENT_PERIOD * RELOCK_EDGE_SLOT + RELOCK_EDGE_OFFSET,
                        (32'h1 << CTRL_EN_BIT) | (32'h1 << CTRL_RELOCK_BIT));
+    end else if (case_name == "drop_run_255" || case_name == "drop_run_256") begin
+      stall_after(0, drop_run_slots() * EVENT_PERIOD);
     end else if (case_name == "record_fifo_stall") begin
       stall_after(2, 2);
       stall_after(6, EVENT_PERIOD);
@@ -1363,6 +1388,8 @@ module tb_top;
     if (case_name == "vtx_trunc") return 6 * VTX_TRUNC_STALL;
     if (case_name == "vtx_stalled") return VTX_HELD_SLOTS * EVENT_PERIOD;
     if (case_name == "vtx_after_drop") return 20 * EVENT_PERIOD;
+    if (case_name == "drop_run_255" || case_name == "drop_run_256")
+      return drop_run_slots() * EVENT_PERIOD;
     return 0;
   endfunction
 
@@ -2263,7 +2290,9 @@ module tb_top;
         "lane_reserved_bits",
         "slot_unlock",
         "relock_edge",
-        "relock_edge_skew"
+        "relock_edge_skew",
+        "drop_run_255",
+        "drop_run_256"
     };
     if (field_sat_case(name) || vertex_stim_case(name)) return 1'b1;
     foreach (names[i]) if (names[i] == name) return 1'b1;
