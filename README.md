@@ -200,22 +200,35 @@ that of the table above unless noted.
 
 The top glue is timed with every unit as its timing model (ideal clock,
 setup at the slow corner and hold at both). The models and what they leave
-out are described in `doc/implementation.rst` (Timing between units). Both
-runs used the vertex path and the port budget of the layouts, on
-`eee442f`, whose RTL is that of this tree, and both passed with all eleven
-units. The full-size run is `make synth SYNTH_TOP=mtf_top` (`mtf_kf` from
-its glue and eight engine models) and the small one `make synth
-SYNTH_TOP=mtf_top SYNTH_SIZE=small`. The paths are those of the full-size
-run.
+out are described in `doc/implementation.rst` (Timing between units). The
+small run (`make synth SYNTH_TOP=mtf_top SYNTH_SIZE=small`) is from
+`8fda248`, whose RTL is that of this tree. It times the reset ports as data
+inputs and keeps the reset arcs of every unit model, so the reset assertion
+through the synchronizers and the release to all eleven units are timed.
+The full-size run (`make synth SYNTH_TOP=mtf_top`, `mtf_kf` from its glue
+and eight engine models) is from `eee442f`, before the changes to
+`mtf_link_rx`, `mtf_stub_fmt` and `mtf_regs`, and it cut the reset ports and
+synchronizers out of the timing graph. It has not been run again, so no
+reset path is timed at full size. Both runs passed.
 
-| Check | Full size | Small size | Path |
+| Check | Full size (`eee442f`) | Small size (`8fda248`) | Path |
 |---|---|---|---|
 | Setup between units, slow corner | +3.47 ns | +3.97 ns | `u_rz_filter/m_job_tag[2]` to `u_kf/s_job_tag[2]` |
-| Hold between units, fast corner | +0.70 ns | +0.73 ns | `u_link_rx/m_raw_stub[219]` to `u_stub_fmt/s_raw_stub[219]` (small: `m_raw_valid[0]`) |
+| Hold between units, fast corner | +0.70 ns | +0.73 ns | `u_link_rx/m_raw_stub[219]` to `u_stub_fmt/s_raw_stub[219]` (small: `[60]`) |
 | Hold between units, slow corner | +0.61 ns | +0.65 ns | same path |
 | Hold from a top input, fast / slow corner | +0.22 / +0.26 ns | +0.22 / +0.26 ns | `s_axis_tdata[0]` to `u_link_rx/s_axis_tdata[0]` |
 | Setup into `mtf_ht`, `cfg_r_nom` | +4.72 ns | +5.63 ns | `u_regs/cfg_r_nom[65]` (small: `[17]`) |
-| Hold into the `mtf_stub_fmt` SRAM data, `geo_wdata` | +1.00 ns fast, +1.16 ns slow | +0.97 ns fast, +1.08 ns slow | `u_regs/geo_wdata[0]` |
+| Reset assertion to unit reset pins, setup slow / fast | not timed | +6.26 / +7.71 ns | `presetn` to `u_out/rst_n` |
+| Reset assertion to unit reset pins, hold fast / slow | not timed | +0.49 / +0.89 ns | `rst_n` to `u_out/frame_rst_n` |
+| Reset assertion to the gated ports, setup slow / fast | not timed | +3.92 / +4.47 ns | `presetn` to `m_axis_tvalid` |
+| Reset assertion to the gated ports, hold fast / slow | not timed | +0.36 / +0.76 ns | `rst_n` to `s_axis_tready[0]` (slow: `presetn` to `pready`) |
+| Recovery / removal at the synchronizers, slow corner | not timed | +8.52 / +0.39 ns | `rst_n` to `u_dp_reset_sync` |
+| Reset release to unit reset pins, setup slow / hold fast | not timed | +9.93 / +0.23 ns | `u_reg_reset_sync` to `u_out/rst_n` (hold: `u_dp_reset_sync` to `u_out/frame_rst_n`) |
+| Reset release to the gated ports, setup slow / hold fast | not timed | +7.70 / +0.11 ns | `u_reg_reset_sync` to `m_axis_tvalid` (hold: `u_dp_reset_sync` to `s_axis_tready[0]`) |
+
+The hold into the `mtf_stub_fmt` SRAM data (`geo_wdata`) was +1.00 ns at
+the fast corner and +1.16 ns at the slow one in the full-size run, and the
+small run does not report it by name.
 
 ## Layout
 
@@ -230,7 +243,7 @@ run times are in `doc/implementation.rst` (Layout).
 
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `mtf_link_rx` | 9,806 | 210,637 | 753 x 753 um | +2.96 / +4.49 ns | +0.48 / +0.19 ns | 9,845 nets, 0 DRC | pass, 30 min | `d5db7ac` | `make pnr/mtf_link_rx` |
+| `mtf_link_rx` | 9,832 | 210,773 | 753 x 753 um | +2.74 / +4.56 ns | +0.47 / +0.19 ns | 9,872 nets, 0 DRC | pass, 18 min | `7ac0f27` | `make pnr/mtf_link_rx` |
 | `mtf_stub_buf` | 10,044 | 215,070 | 763 x 763 um | +4.21 / +6.97 ns | +0.46 / +0.19 ns | 10,135 nets, 0 DRC | pass, 24 min | `d5db7ac` | `make pnr/mtf_stub_buf` |
 | `mtf_kf_meta_ram` | 3,593 | 66,026 | 503 x 503 um | +5.97 / +7.70 ns | +0.40 / +0.18 ns | 3,603 nets, 0 DRC | pass, 8 min | `419467d` | `make pnr/mtf_kf_meta_ram` |
 | `mtf_kf_layer_ram` | 7,820 | 143,780 | 715 x 715 um | +4.98 / +7.26 ns | +0.48 / +0.20 ns | 7,843 nets, 0 DRC | pass, 74 min | `419467d` | `make pnr/mtf_kf_layer_ram` |
@@ -251,7 +264,7 @@ run times are in `doc/implementation.rst` (Layout).
 | `mtf_kf_view_state` | 15,645 | 183,271 | 843 x 843 um | +0.56 / +5.55 ns | +0.50 / +0.20 ns | 15,959 nets, 0 DRC | pass, 46 min | `d5db7ac` | `make pnr/mtf_kf_view_state` |
 | `mtf_kf_view_gain` | 26,305 | 305,153 | 1,161 x 1,161 um | +0.56 / +5.50 ns | +0.33 / +0.14 ns | 26,520 nets, 0 DRC | pass, 46 min | `d5db7ac` | `make pnr/mtf_kf_view_gain` |
 | `mtf_out` | 13,674 | 287,243 | 880 x 880 um | +3.67 / +4.57 ns | +0.47 / +0.20 ns | 13,798 nets, 0 DRC | pass, 33 min | `b5bf403` | `make pnr/mtf_out` |
-| `mtf_regs` | 10,703 | 168,097 | 674 x 674 um | +2.67 / +4.10 ns | +0.45 / +0.20 ns | 10,803 nets, 0 DRC | pass, 36 min | `b5bf403` | `make pnr/mtf_regs` |
+| `mtf_regs` | 10,910 | 166,789 | 674 x 674 um | +3.09 / +4.22 ns | +0.41 / +0.19 ns | 11,018 nets, 0 DRC | pass, 58 min | `b51c503` | `make pnr/mtf_regs` |
 | `mtf_rz_filter` | 40,960 | 681,899 | 1,510 x 1,510 um | +1.77 / +4.39 ns | +0.33 / +0.15 ns | 41,912 nets, 0 DRC | pass, 69 min | `b5bf403` | `make pnr/mtf_rz_filter` |
 | `mtf_track_sel` | 38,496 | 628,334 | 1,318 x 1,318 um | +1.31 / +5.77 ns | +0.46 / +0.19 ns | 38,449 nets, 0 DRC | pass, 103 min | `b5bf403` | `make pnr/mtf_track_sel` |
 | `mtf_kf` | 30,745 | 488,952 | 1,500 x 1,500 um | -0.61 / +3.33 ns | +0.48 / +0.20 ns | 31,996 nets, 0 DRC | fail, setup at the slow corner | `eee442f` | `make pnr/mtf_kf` |
