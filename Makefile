@@ -581,6 +581,18 @@ pnr/%:
 	  PNR_STAGE=$(PNR_STAGE) PNR_DESIGN=$(or $(PNR_DESIGN.$*),$*) PNR_PARAMS="$(PNR_PARAMS.$*)" \
 	  PNR_SHELLS="$(PNR_SHELLS.$*)" syn/pnr.sh $* $(PNR_LIST) $(PNR_SIZE)
 
+# "make pnr_eco/<unit>" reroutes the nets of the router's last violations in
+# a finished layout of $(PNR_BUILD)/<unit>/ (syn/eco_reroute.tcl), runs the
+# flow's steps after detailed routing and checks the layout as make pnr does.
+# PNR_ECO_MARGIN (um) adds the nets with wires within that distance of a
+# violation box on its layer. Not part of CI.
+PNR_ECO_MARGIN ?= 0
+
+pnr_eco/%:
+	@$(call wide_check,pnr_eco $*,$(PNR_LIST)) NUM_CORES=$(PNR_CORES) \
+	  PNR_BUILD=$(PNR_BUILD) PNR_DESIGN=$(or $(PNR_DESIGN.$*),$*) \
+	  PNR_ECO_MARGIN=$(PNR_ECO_MARGIN) syn/eco.sh $* $(PNR_LIST) $(PNR_SIZE)
+
 # GATE
 # Icarus runs a netlist of GATE_TOP at the small size from unknown flop values:
 # the routed one of make pnr when it exists, otherwise a synthesized one, which

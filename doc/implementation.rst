@@ -394,6 +394,14 @@ cell counts probably hold many such buffers. This has not been measured.
   the clock tree served them apart from their logic, and hold missed by
   0.835 ns at the fast corner after clock-tree synthesis.
 
+A layout that the router leaves with a few violations can be mended by an
+ECO (``make pnr_eco/<unit>``). ``syn/eco_reroute.tcl`` removes the wires of
+the nets named in the router's last DRC report and runs the detailed router
+again on the flow's routed database, with the flow's settings and the guides
+of global routing. The flow's steps after detailed routing and the layout
+check then run as in ``make pnr``, and ``PNR_ECO_MARGIN`` (um) adds the nets
+with wires that close to a violation on its layer.
+
 The floorplan of ``mtf_stub_buf`` at full size was checked up to the end of
 the floorplan step (``make pnr/mtf_stub_buf PNR_SIZE=full PNR_STAGE=floorplan``),
 with a script that read the database. It was then run through clock-tree
