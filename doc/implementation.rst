@@ -519,6 +519,12 @@ stopped detailed routes of that commit were resumed from their global
 routes with the same scripts. The figures are in the README's known
 issues.
 
+``mtf_stub_fmt`` and ``mtf_regs`` were laid out again on ``b51c503`` and
+``mtf_link_rx`` on ``7ac0f27``, after their last RTL changes, with the
+scripts of those commits. ``mtf_stub_fmt`` ended its detailed route with 2
+spacing violations on TopMetal1 over the tiles, and so did a second run
+with ``OR_SEED=7``. The ECO above cleared them in 35 router iterations.
+
 Units in pieces
 ~~~~~~~~~~~~~~~
 

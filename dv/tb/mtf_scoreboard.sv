@@ -565,7 +565,7 @@ package mtf_scoreboard_pkg;
     // The trailer is presented in the later of the cycle after the frame's
     // last beat and S + D_VTX. A truncated trailer also waits for the next
     // event to become due, since the header of a late frame may be followed
-    // by an idle cycle that the cut falls into.
+    // by idle cycles that the cut falls into.
     function void check_trailer_cycle(out_beat_t received, bit truncated);
       longint unsigned ready_at;
       longint unsigned due_next;

@@ -238,11 +238,13 @@ budget of `syn/constraint.sdc`: an input changes no earlier than 0.2 ns
 after the clock, and an output stays stable for 0.2 ns after it. The Commit
 column gives the commit whose RTL and scripts each run used. The units that
 the vertex path changed and `mtf_rz_filter`, whose core was enlarged, ran
-on `b5bf403`. The pass criteria, what differs between the commits and the
+on `b5bf403`. `mtf_stub_fmt` and `mtf_regs` ran again on `b51c503` and
+`mtf_link_rx` on `7ac0f27`, with their last RTL changes. The pass criteria, what differs between the commits and the
 run times are in `doc/implementation.rst` (Layout).
 
 | Unit, small size | Cells | Area (um^2) | Die | Setup slow / fast | Hold slow / fast | Routed, DRC | Result | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
+| `mtf_stub_fmt` | 15,630 | 192,521 and 403,913 of macros | 1,690 x 760 um | +0.87 / +5.59 ns | +0.27 / +0.17 ns | 16,115 nets, 0 DRC after the reroute ECO | pass, 86 min and a 10-minute ECO | `b51c503`, ECO script `96c574a` | `make pnr/mtf_stub_fmt`, then `make pnr_eco/mtf_stub_fmt` |
 | `mtf_link_rx` | 9,832 | 210,773 | 753 x 753 um | +2.74 / +4.56 ns | +0.47 / +0.19 ns | 9,872 nets, 0 DRC | pass, 18 min | `7ac0f27` | `make pnr/mtf_link_rx` |
 | `mtf_stub_buf` | 10,044 | 215,070 | 763 x 763 um | +4.21 / +6.97 ns | +0.46 / +0.19 ns | 10,135 nets, 0 DRC | pass, 24 min | `d5db7ac` | `make pnr/mtf_stub_buf` |
 | `mtf_kf_meta_ram` | 3,593 | 66,026 | 503 x 503 um | +5.97 / +7.70 ns | +0.40 / +0.18 ns | 3,603 nets, 0 DRC | pass, 8 min | `419467d` | `make pnr/mtf_kf_meta_ram` |
@@ -269,8 +271,16 @@ run times are in `doc/implementation.rst` (Layout).
 | `mtf_track_sel` | 38,496 | 628,334 | 1,318 x 1,318 um | +1.31 / +5.77 ns | +0.46 / +0.19 ns | 38,449 nets, 0 DRC | pass, 103 min | `b5bf403` | `make pnr/mtf_track_sel` |
 | `mtf_kf` | 30,745 | 488,952 | 1,500 x 1,500 um | -0.61 / +3.33 ns | +0.48 / +0.20 ns | 31,996 nets, 0 DRC | fail, setup at the slow corner | `eee442f` | `make pnr/mtf_kf` |
 
-Not passed on this port budget: `mtf_stub_fmt`, `mtf_kf` (routed, but
-setup misses), `mtf_z0_hist` and the wide `mtf_ht` (Known issues). Layouts
+Not passed on this port budget: `mtf_kf` (routed, but setup misses),
+`mtf_z0_hist` and the wide `mtf_ht` (Known issues).
+
+The detailed router left `mtf_stub_fmt` with 2 spacing violations on
+TopMetal1 over the RAM tiles after its 64 iterations, in two runs with
+different router seeds. The ECO (`syn/eco_reroute.tcl`, run by `make
+pnr_eco/<unit>` outside CI) removes the wires of the nets named in the
+router's report, routes them again in detail and reruns the finish steps,
+and the layout then passed every check. The pass criteria are those of
+`make pnr`. Layouts
 on the earlier budget are not carried over.
 
 Cells after synthesis of each piece are from `make pnr/<piece>
@@ -300,7 +310,7 @@ its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of `syn/constraint.sdc`.
 
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
-  Four layouts miss, each with its best figure.
+  Three layouts miss, each with its best figure.
   - `mtf_kf`: on a 1,500 x 1,500 um die at a density of 0.30 (`eee442f`)
     it routed with no violation after the router's antenna repair, and met
     hold, but missed setup at the slow corner by 0.61 ns (`make
@@ -310,14 +320,6 @@ the port budget of `syn/constraint.sdc`.
     of them needed hold repair against a tree of about 1.2 to 1.5 ns. A
     port budget with the clock latency of the full-size `mtf_stub_buf` is
     the next step, and has not been run to its end.
-  - `mtf_stub_fmt`: its first route on `d5db7ac` reached 0 violations and,
-    after the router's antenna repair of 33 nets, stayed at 4 to 27
-    violations for 58 iterations. On `eee442f`, with a 60 % antenna margin
-    after global routing, it again reached 0, the router again repaired 33
-    nets, and the route after the repair was at 45 violations after ten
-    passes when this tree was written (`make pnr/mtf_stub_fmt`). A placement density of 0.40
-    instead of 0.60 was worse (4,063 violations after three passes) and
-    was stopped. Best figure: 4 violations.
   - The wide `mtf_ht` stayed at 4,818 violations after four passes on
     `eee442f` (`make pnr/mtf_ht WIDE=1`), nearly all Metal2 spacing faults
     and shorts. With the lower Metal2 and Metal3 capacity of the pieces
@@ -465,11 +467,29 @@ the port budget of `syn/constraint.sdc`.
   proofs (`dv/mutants/*.eqy`) use the `sby` strategy instead. M01, M24,
   M30 and M39 were proven again with it (M39 in 498 s, with bitwuzla on
   its `pend_job_reg` partition, `make mutants/eqy/M39`).
-- `m_axis_tvalid` of `mtf_out` and `s_axis_tready` of `mtf_link_rx` are
-  gated by `rst_n` so that no port takes or offers a transfer in reset.
-  Neither comes straight from a flop, and `rst_n` to `m_axis_tvalid` was
-  the worst setup path of the `mtf_out` layout on the earlier port budget
-  (`make pnr/mtf_out`).
+- `m_axis_tvalid` of `mtf_out`, `s_axis_tready` of `mtf_link_rx` and
+  `pready` of `mtf_regs` fall with a reset input through logic, without
+  waiting for an edge. The reset ports are timed as data inputs, through
+  the synchronizers' clear arcs to these ports and to every unit, only in
+  the small join of unit models (`make synth SYNTH_TOP=mtf_top
+  SYNTH_SIZE=small`). The full-size join has not been run since, so no
+  reset tree of a full-size unit is timed, and the trees of the small run
+  are built before placement and hold no wire.
+- `mtf_stub_fmt` passes its layout only after the reroute ECO. The global
+  router counts every TopMetal1 track over the RAM tiles as usable,
+  although the layer's width and spacing leave no room on two neighbouring
+  tracks, so another run can meet the same fault. The router's count of
+  0 violations after the ECO was not checked by an independent DRC run.
+- The bench's own slot timer defers a `CTRL.RELOCK` inside a window only
+  when that window has already seen a header, while the RTL and the proofs
+  defer it in any window in progress. A RELOCK in a window that no header
+  has reached yet, followed by a skewed header in the same window, would be
+  judged differently by the bench. No case sends this.
+- After a header with `DROPPED` 255 the order assertion `header_ids`
+  resynchronises on the next released event with the header's tag and
+  IDs, so it could lock onto the wrong one of two such events. The
+  exception at 255 is checked in simulation only (`top/drop_run_256`),
+  because the bounded proof `formal/out_frames` cannot reach 255 drops.
 - No legal stimulus drops a fit, so a set `FIT_DROP` and the reset rule of
   `FIT_DROP_CNT` are checked against the RTL only in `unit/kf` or not at
   all, and the model's fit schedule rests on two readings that the
