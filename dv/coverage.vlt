@@ -13,7 +13,7 @@ coverage_off -file "*rtl/mtf_out.v" -lines 592-593
 
 // A write to a layer offset without a field ends with pslverr, so write_done
 // never comes with another field value.
-coverage_off -file "*rtl/mtf_regs.v" -lines 564-565
+coverage_off -file "*rtl/mtf_regs.v" -lines 565-566
 
 // The seed table lists all 256 indices.
 coverage_off -file "*rtl/mtf_kf_recip_table.vh" -lines 267

@@ -82,16 +82,11 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `d078089` beside four layouts
-and a synthesis run at a lower priority, printed `247 passed, 1 failed` in
-43 minutes (2,584 s), with no known failures, against the aim of half an
-hour (`doc/verification.rst`, Continuous integration). The failure was
-`mutants/eqy/M39` at its 20-minute limit, with one partition open. That
-proof now has 40 minutes, as `mutants/sby/M03` has, and then passed in a
-run of its own (`make mutants/eqy/M39`). The proofs
-`event_once_relock` and `contract_mtf_link_rx_timer` and the changed
-`event_once` and `contract_mtf_link_rx` came after that run and passed
-in runs of their own (`make formal/<proof>`). The
+issues. The last run, on a clean clone of `96c574a` with the machine
+otherwise idle, printed `264 passed, 1 failed` in 20 minutes (1,218 s),
+with no known failures. The failure was `coverage/exclusions`, because a
+line of `mtf_regs` had moved by one. The exclusion was moved, and `make
+coverage COV_RERUN=0` on that run's data then passed. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
 `make vertex`, `make formal-once/track_sel_fields` and its `_fault` twin,
@@ -117,7 +112,7 @@ requirements'.
 | Model alone, 10,000 muons, same five fit figures | as the RTL | as above | `make accuracy` |
 | Small configuration against the model | 200 events, 508 tracks, worst latency 282 | exact | `make top_small/small_full_load` |
 | Small configuration at the full fit load | 208 events of 4 candidates and 2 fits each, 832 tracks, no fit dropped, worst latency 282 | exact, no drop | `make top_small/small_fit_load` |
-| Line and branch coverage of `rtl/` over `make test` | 99.9 % of lines (2,967 of 2,969), 99.0 % of branches (772 of 780), 57 of 57 cover points hit | at least 90 % each | `make coverage` with the wide cases (`doc/verification.rst`, Coverage) |
+| Line and branch coverage of `rtl/` over `make test` | 99.9 % of lines (2,968 of 2,970), 99.0 % of branches (772 of 780), 57 of 57 cover points hit | at least 90 % each | `make coverage` with the wide cases (`doc/verification.rst`, Coverage) |
 
 How the accuracy runs were made is in `doc/verification.rst` (Running), and
 the coverage of each unit and the points that no test reaches are in its
