@@ -90,7 +90,7 @@ coverage COV_RERUN=0` on that run's data then passed. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
 `make vertex`, `make formal-once/track_sel_fields` and its `_fault` twin,
-`make synth`, `make area/<unit>`, `make pnr`, `make gate` and
+`make synth`, `make area/<unit>`, `make pnr`, `make pnr_eco/<unit>`, `make gate` and
 `make gate-rtl`.
 
 ## Measured results
