@@ -82,11 +82,9 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `96c574a` with the machine
-otherwise idle, printed `264 passed, 1 failed` in 20 minutes (1,218 s),
-with no known failures. The failure was `coverage/exclusions`, because a
-line of `mtf_regs` had moved by one. The exclusion was moved, and `make
-coverage COV_RERUN=0` on that run's data then passed. The
+issues. The last run, on a clean clone of `5c62e2d` with the machine
+otherwise idle, printed `264 passed, 0 failed` in 21 minutes (1,268 s),
+with no known failures. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
 `make vertex`, `make formal-once/track_sel_fields` and its `_fault` twin,
