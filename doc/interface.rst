@@ -311,9 +311,9 @@ leaves by ``S + D_OUT + 24``. The trailer is presented in the later of the
 cycle after the last track and cycle ``S + D_VTX``, with ``D_VTX = 304``,
 because it carries the event's vertex (see `Vertex`_). A frame whose header
 left late presents its trailer in the cycle after its last track or, with no
-track, after its header, if that is later than ``S + D_VTX``. A header that
-follows a frame stalled by ``tready`` may be followed by up to two idle cycles
-before its first track, whether it leaves on time or late.
+track, after its header, if that is later than ``S + D_VTX``. A header
+presented in one of the three cycles after the previous frame's trailer may
+be followed by up to two idle cycles before its first track.
 
 .. list-table:: Header beat, ``tuser = 1``
    :header-rows: 1
@@ -1080,6 +1080,8 @@ are mapped. ``BANK_OWNER0`` holds the owners of banks 0 to 3 in bits
 zero. Header lane status fields and the lane bits of ``STATUS`` exist for
 lanes 0 and 1, and the ``LAYER_MASK`` and ``STUB_REF`` fields for layers 0
 and 1. The higher bits of these fields are zero.
+Geometry entries 256 to 1023 are unmapped. A stub with a module ID of 256
+or more is dropped and counted like one on an unowned bank.
 
 The toy detector keeps the full-size Hough cell at this size (the same
 ``HT_KR`` and ``KF_KR``), so the small array covers the centre of the
