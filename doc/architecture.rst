@@ -216,7 +216,7 @@ With the geometry entry of the stub's module::
    phi = PHI_REF + round(strip * DPHI, 11)          (20-bit result, wraps)
    z   = Z_REF + segment * DZ                       (16-bit result, wraps)
    r   = R
-   inc = round(r * HT_KR, 16)                       (16 bits, 1/16 phi LSB)
+   inc = round(r * HT_KR, 16)                       (16-bit result, wraps, 1/16 phi LSB)
    u   = bend * BSCALE                              (1/64 column)
    lo  = (1024 + u - BEND_WIN[l]) >>> 6
    hi  = (1024 + u + BEND_WIN[l]) >>> 6
@@ -225,7 +225,7 @@ With the geometry entry of the stub's module::
 ``l`` is the lane's layer. The overlap flag is set when either ``OVERLAP`` bit
 of the entry is set. The formatted stub holds ``col_lo`` and ``col_hi``
 clamped to 0 to 31, so they carry no meaning when ``win_valid`` is clear. The
-toy detector chooses tables for which phi and z never wrap.
+toy detector chooses tables for which phi, z and ``inc`` never wrap.
 
 In the wide build (``MTF_WIDE``) link_rx passes bits ``[38:0]`` of the stub
 beat to stub_fmt instead of ``[31:0]``, and ``bend`` is the 7-bit field
