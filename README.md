@@ -357,11 +357,6 @@ the port budget of `syn/constraint.sdc`.
   array and refused it. Its equivalence with the array form is proven at
   the small size only (`make formal-once/track_sel_fields`, outside CI).
   At full size the change rests on the unit bench and the vertex cases.
-- The last `.ci/run` took 43 minutes beside four layouts and a synthesis
-  run at a lower priority, over the aim of half an hour. Its targets ran
-  side by side: `test` 2,574 s, `formal` 1,862 s, `mutants` 1,763 s, `elab`
-  968 s and `lint` 178 s. It failed on `mutants/eqy/M39` at its 20-minute
-  limit, which is now 40 minutes, and `.ci/run` has not been run again.
 - The wide build has been synthesized at full size only for
   `mtf_stub_fmt`, `mtf_stub_collect`, `mtf_ht_readout` and
   `mtf_kf_engine`. The rerun of the wide Hough array (`make synth WIDE=1
