@@ -82,8 +82,8 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `5c62e2d` with the machine
-otherwise idle, printed `264 passed, 0 failed` in 21 minutes (1,268 s),
+issues. The last run, on a clean clone of `428d3bb` with the machine
+otherwise idle, printed `264 passed, 0 failed` in 23 minutes (1,386 s),
 with no known failures. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
