@@ -283,7 +283,8 @@ alone, preceded by the abort trailer when a frame was open.
   after the datapath is out of reset and return the table's value.
 - ``presetn`` alone: an APB read of ``ID`` starts its setup phase in the
   first cycle with ``presetn`` high and must complete 3 cycles later. Every
-  register must then read its reset value. Only the registers are written
+  register must then read its reset value, so ``SLOT_STATUS`` reads 0 though
+  events were closed before the reset. Only the registers are written
   again, so the second stimulus also checks that the geometry and scattering
   tables kept their contents.
 - Both inputs together (``reset_both``): the run after the reset is that of
@@ -411,9 +412,12 @@ table.
   ``tready`` pattern of ``reset_dp_dropped``, with ``presetn`` alone or both
   inputs falling at the same edge in place of ``rst_n``. After the reset the
   bench writes the configuration registers again and sends the second
-  stimulus. The first header after the reset must have ``DROPPED`` 0, the
-  counters must hold the counts of the second stimulus only, and an abort
-  trailer must follow ``presetn`` alone but not both inputs together.
+  stimulus. Before it does, every register must read its reset value, so
+  ``SLOT_STATUS`` must have lost the tag of the last event closed before the
+  reset, which the bench requires to be other than 0. The first header after the reset
+  must have ``DROPPED`` 0, the counters must hold the counts of the second
+  stimulus only, and an abort trailer must follow ``presetn`` alone but not
+  both inputs together.
 
 In the six ``TRACK_OVF`` and ``KF_SAT`` cases the script and the bench
 both check that the cut event sets its own flag and none of the others
@@ -1475,9 +1479,10 @@ vector generator on 20 runs of 20 overlapping events each.
        13
      - Passes in ``make top/reset_dp_late_drop_before``
    * - ``reset_apb_dropped``
-     - ``presetn`` alone while events are dropped whole: ``DROPPED`` 0 in
-       the first header after the reset, counters of the second stimulus
-       only, abort trailer at ``E2 + 1``
+     - ``presetn`` alone while events are dropped whole: reset values, with
+       ``SLOT_STATUS`` 0, after the reset, ``DROPPED`` 0 in the first header
+       after it, counters of the second stimulus only, abort trailer at
+       ``E2 + 1``
      - Passes in ``make top/reset_apb_dropped``
    * - ``reset_both_dropped``
      - As ``reset_apb_dropped`` with both inputs falling at the same edge:

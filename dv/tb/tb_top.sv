@@ -385,7 +385,7 @@ module tb_top;
     reg_info_t info;
     for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
       info = reg_info(addr);
-      if (info.access == ACCESS_RW || (info.access == ACCESS_RO && addr != REG_SLOT_STATUS))
+      if (info.access == ACCESS_RW || info.access == ACCESS_RO)
         reg_expect(addr, info.reset_value & info.read_mask, " after reset");
     end
   endtask
@@ -1843,7 +1843,7 @@ module tb_top;
     for (int unsigned addr = 0; addr < REG_MS; addr += 4) begin
       info = reg_info(addr);
       if (info.access == ACCESS_NONE) apb.read(addr, data, 1'b1);
-      else if (addr != REG_SLOT_STATUS) reg_expect(addr, info.reset_value & info.read_mask);
+      else reg_expect(addr, info.reset_value & info.read_mask);
     end
 
     // Refused accesses leave the registers unchanged
@@ -2568,6 +2568,7 @@ module tb_top;
     bit open_before;
     bit registers;  // presetn falls
     bit both_low;
+    int final_event;  // last event whose lane status is final before presetn
     bit cut_sat[$];  // model's KF_SAT of each event of the first stimulus
     bit saturated;
     bit own_flag;
@@ -2645,6 +2646,15 @@ module tb_top;
     wait_window(cut_event);
     low_edge = timer.windows[cut_event].slot_start + cut_offset;
     if (low_edge <= cycle) error("bench: reset edge already passed");
+    if (registers) begin
+      // The read of SLOT_STATUS after presetn shows a kept tag only if the
+      // last event closed before the reset has a tag other than 0
+      final_event = -1;
+      foreach (timer.windows[i])
+        if (timer.windows[i].window_end() + 1 + SLOT_STATUS_SETTLE <= low_edge) final_event = i;
+      require(final_event >= 0 && TAG_W'(final_event) != 0 && TAG_W'(final_event + 1) != 0,
+              "close an event with a tag other than 0 before presetn");
+    end
 
     // Reset pulse
     wait_until(low_edge);
@@ -2759,6 +2769,7 @@ module tb_top;
         error($sformatf("%0d abort trailers, the last taken in cycle %0d, expected one in %0d",
                         sb.aborts, sb.abort_cycle, open_edge + ABORT_DELAY));
       if (!abort_owed && sb.aborts != 0) error("abort trailer after both resets fell together");
+      check_register_reset();
       apply_config(pre, 1'b1);
       first_slot = cycle + CONFIG_GAP;
       post.schedule(first_slot);
