@@ -3723,8 +3723,8 @@ Mutants
 -------
 
 The tests are graded with deliberate test bugs. ``dv/mutants/table.rst``
-lists the 30 one-line faults of the first draw and the rows of four later
-draws, each with the test that should catch it. Every draw but the fifth
+lists the 30 one-line faults of the first draw, the rows of four later
+draws and one row chosen by hand, each with the test that should catch it. Every draw but the fifth
 takes half of its rows in control logic and half in the datapath, and the
 fifth takes control lines only. The faults are planted only in
 copies of ``rtl/`` under ``build/mutants/``, never in the product RTL.
