@@ -82,8 +82,8 @@ CI runs `.ci/run`. It checks the tools, runs `make lint`, `make test`,
 `make elab`, `make formal` and `make mutants` side by side and `make
 coverage` after `make test`, and prints `N passed, N failed`. Known
 failures print `KNOWN-FAIL`, do not fail the run and are listed under Known
-issues. The last run, on a clean clone of `428d3bb` with the machine
-otherwise idle, printed `264 passed, 0 failed` in 23 minutes (1,386 s),
+issues. The last run, on a clean clone of `2538a9b` with the machine
+otherwise idle, printed `265 passed, 0 failed` in 40 minutes (2,383 s),
 with no known failures. The
 targets outside CI are `make accuracy`, `make accuracy-wide`,
 `make efficiency-wide`, `make fit-accuracy-wide`, `make throughput-wide`,
@@ -302,6 +302,10 @@ Each line is a failing check, a missed target or a part not built yet, with
 its reason. This is not release 1.0, because `make pnr` has not passed on
 the port budget of `syn/constraint.sdc`.
 
+- CI misses its half-hour aim. The last `.ci/run` took 2,383 s, with
+  `make formal` at 1,828 s and `make mutants` at 1,783 s, where the run
+  before it, on a tree differing by one mutant row and a few register reads,
+  took 1,386 s on the same idle machine. The cause has not been found.
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
   Three layouts miss, each with its best figure.
   - `mtf_kf`: on a 1,500 x 1,500 um die at a density of 0.30 (`eee442f`)
