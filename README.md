@@ -305,7 +305,7 @@ the port budget of `syn/constraint.sdc`.
 - CI misses its half-hour aim. The last `.ci/run` took 2,383 s, with
   `make formal` at 1,828 s and `make mutants` at 1,783 s, where the run
   before it, on a tree differing by one mutant row and a few register reads,
-  took 1,386 s on the same idle machine. The cause has not been found.
+  took 1,386 s, also on an idle machine. The cause has not been found.
 - `make pnr` has not passed on the port budget of `syn/constraint.sdc`.
   Three layouts miss, each with its best figure.
   - `mtf_kf`: on a 1,500 x 1,500 um die at a density of 0.30 (`eee442f`)
